@@ -1,0 +1,401 @@
+// Shared configuration and interface types of Trapani-EVB.
+package tev_pkg;
+
+  // CONFIGURATION
+  typedef struct packed {
+    int unsigned NumLinks;         // front-end links
+    int unsigned NumBanks;         // event memory banks
+    int unsigned BankRows;         // rows of 64 bits per bank
+    int unsigned PageLines;        // 64-bit lines per page
+    int unsigned NumPages;         // pages of event memory
+    int unsigned NumSlots;         // events in flight
+    int unsigned LineFifoDepth;    // per-link line FIFO
+    int unsigned SparePages;       // pages held by every link
+    int unsigned MaxCapWords;      // largest per-link cap, 16-bit words
+    int unsigned ReadBurst;        // lines of a read burst
+    int unsigned MemReadLatency;   // read grant to data, cycles
+    int unsigned NextReadLatency;  // next-table grant to data, cycles
+    int unsigned DescReadLatency;  // descriptor grant to data, cycles
+    int unsigned OutFifoDepth;     // readout words
+    int unsigned ReadDataDepth;    // builder read-data FIFO, lines
+  } tev_cfg_t;
+
+  localparam tev_cfg_t TevCfgDefault = '{
+      NumLinks: 12,
+      NumBanks: 8,
+      BankRows: 2048,
+      PageLines: 32,
+      NumPages: 512,
+      NumSlots: 8,
+      LineFifoDepth: 4,
+      SparePages: 2,
+      MaxCapWords: 2048,
+      ReadBurst: 4,
+      MemReadLatency: 4,
+      NextReadLatency: 3,
+      DescReadLatency: 3,
+      OutFifoDepth: 8,
+      ReadDataDepth: 8
+  };
+
+  // Field widths are fixed by the full-size block. Smaller configurations (formal,
+  // unit tests) leave the upper bits of these fields at zero.
+  localparam int unsigned MaxLinks = TevCfgDefault.NumLinks;
+  localparam int unsigned LinkIdWidth = $clog2(MaxLinks);
+  localparam int unsigned PageWidth = $clog2(TevCfgDefault.NumPages);
+  localparam int unsigned LineIdxWidth = $clog2(TevCfgDefault.PageLines);
+  localparam int unsigned SlotWidth = $clog2(TevCfgDefault.NumSlots);
+  localparam int unsigned SecLenWidth = $clog2(TevCfgDefault.MaxCapWords + 1);
+  localparam int unsigned BankWidth = $clog2(TevCfgDefault.NumBanks);
+  localparam int unsigned RowWidth = $clog2(TevCfgDefault.BankRows);
+  localparam int unsigned LinkWordWidth = 16;
+  localparam int unsigned LineWidth = 64;
+  localparam int unsigned WordsPerLine = LineWidth / LinkWordWidth;
+  localparam int unsigned WordsPerPage = WordsPerLine * TevCfgDefault.PageLines;
+  localparam int unsigned PagesPerSecMax = TevCfgDefault.MaxCapWords / WordsPerPage;
+  localparam int unsigned ClaimWidth = $clog2(PagesPerSecMax + 1);
+  localparam int unsigned PageCountWidth = $clog2(TevCfgDefault.NumPages + 1);
+  localparam int unsigned TimeWidth = 16;  // bunch-strobe time stamps and windows
+
+  // BASIC TYPES
+  typedef logic [LinkWordWidth-1:0] link_word_t;
+  typedef logic [LineWidth-1:0] line_data_t;
+  typedef logic [PageWidth-1:0] page_t;
+  typedef logic [LineIdxWidth-1:0] line_idx_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [LinkIdWidth-1:0] link_id_t;
+  typedef logic [MaxLinks-1:0] link_mask_t;
+  typedef logic [SecLenWidth-1:0] sec_len_t;
+  typedef logic [ClaimWidth-1:0] claim_t;
+  typedef logic [PageCountWidth-1:0] page_count_t;
+  typedef logic [23:0] evt_cnt_t;
+  typedef logic [11:0] bc_cnt_t;
+  typedef logic [31:0] orbit_cnt_t;
+  typedef logic [99:0] class_mask_t;
+  typedef logic [3:0] cluster_t;
+  typedef logic [31:0] crc_t;
+  typedef logic [TimeWidth-1:0] bunch_time_t;
+
+  // LINK WORDS
+  typedef struct packed {
+    logic       valid;
+    logic       ctrl;      // control word
+    logic       code_err;  // deserializer code error
+    link_word_t data;
+  } link_in_t;
+
+  typedef enum logic [3:0] {
+    CTRL_IDLE   = 4'h0,
+    CTRL_HEADER = 4'h1,
+    CTRL_END    = 4'h2
+  } ctrl_kind_e;
+
+  localparam link_word_t EndWord = 16'h2000;  // canonical END control word
+
+  // SECTION FLAGS
+  typedef enum int unsigned {
+    FLAG_TRUNCATED   = 0,
+    FLAG_TIMEOUT     = 1,
+    FLAG_MISSING     = 2,
+    FLAG_NO_END      = 3,
+    FLAG_BC_MISMATCH = 4,
+    FLAG_CODE_ERR    = 5,
+    FLAG_UNEXP_CTRL  = 6,
+    FLAG_RESET       = 7
+  } sec_flag_e;
+
+  typedef logic [7:0] sec_flags_t;
+
+  // Per-link error pulses, one bit each, counted by the register file.
+  typedef enum int unsigned {
+    LINK_EV_SECTION   = 0,
+    LINK_EV_TRUNCATED = 1,
+    LINK_EV_TIMEOUT   = 2,
+    LINK_EV_MISSING   = 3,
+    LINK_EV_NO_END    = 4,
+    LINK_EV_HDR_BC    = 5,
+    LINK_EV_STRAY     = 6,
+    LINK_EV_CODE_ERR  = 7
+  } link_ev_e;
+
+  typedef logic [7:0] link_ev_t;
+
+  // TRIGGER MESSAGES
+  typedef enum logic [2:0] {
+    TRIG_L0  = 3'd0,
+    TRIG_L1A = 3'd1,
+    TRIG_L1R = 3'd2,
+    TRIG_L2A = 3'd3,
+    TRIG_L2R = 3'd4
+  } trig_kind_e;
+
+  typedef struct packed {
+    logic [2:0]  kind;     // trig_kind_e; 5 to 7 are illegal
+    evt_cnt_t    evt;
+    bc_cnt_t     bc;
+    orbit_cnt_t  orbit;
+    class_mask_t classes;
+    cluster_t    cluster;
+  } trig_msg_t;
+
+  typedef enum logic [3:0] {
+    VIOL_NONE         = 4'd0,
+    VIOL_L1_WINDOW    = 4'd1,
+    VIOL_L2_WINDOW    = 4'd2,
+    VIOL_L1_TIMEOUT   = 4'd3,
+    VIOL_L2_TIMEOUT   = 4'd4,
+    VIOL_DUPLICATE    = 4'd5,
+    VIOL_ORPHAN       = 4'd6,
+    VIOL_L2_NOT_L1A   = 4'd7,
+    VIOL_MISMATCH     = 4'd8,
+    VIOL_CLUSTER      = 4'd9,
+    VIOL_EVT_SEQUENCE = 4'd10,
+    VIOL_L0_BUSY      = 4'd11,
+    VIOL_L0_NO_RES    = 4'd12,
+    VIOL_BAD_TYPE     = 4'd13
+  } viol_code_e;
+
+  localparam int unsigned NumViolCodes = 16;
+
+  typedef struct packed {
+    logic [3:0] code;  // viol_code_e
+    logic [2:0] kind;  // message type that caused it
+    evt_cnt_t   evt;
+    bc_cnt_t    bc;
+    logic [31:0] stamp;  // run cycle counter
+  } viol_rpt_t;
+
+  // Trigger status bits carried in the fragment header
+  typedef enum int unsigned {
+    TSTAT_L1_WINDOW = 0,
+    TSTAT_L2_WINDOW = 1,
+    TSTAT_EVT_SEQ   = 2,
+    TSTAT_L0_BUSY   = 3
+  } trig_status_e;
+
+  typedef logic [7:0] trig_status_t;
+
+  // Per-event trigger record, kept in the descriptor store
+  typedef struct packed {
+    evt_cnt_t    evt;
+    bc_cnt_t     bc;
+    orbit_cnt_t  orbit;
+    class_mask_t classes;
+    cluster_t    cluster;
+  } trig_rec_t;
+
+  // EXPECTED EVENT OF A LINK
+  // Driven by the MEC from registered state. After a link pulses link_adv, the
+  // fields describe the following queue entry from the next cycle on.
+  typedef struct packed {
+    logic     valid;       // an L1-accepted event is pending for this link
+    slot_t    slot;
+    evt_cnt_t evt;
+    bc_cnt_t  bc;          // trigger bunch counter, before the link offset
+    logic     enabled;     // link in the event's link mask
+    logic     timed_out;   // link deadline of the slot has passed
+    logic     rejected;    // L2 reject (or L2 timeout) known
+    logic     next_valid;  // a second queue entry exists behind it
+    evt_cnt_t next_evt;
+    bc_cnt_t  next_bc;
+  } link_exp_t;
+
+  // SECTIONS AND DESCRIPTORS
+  typedef struct packed {
+    page_t      first_page;  // meaningful when len is not zero
+    sec_len_t   len;         // payload words stored
+    crc_t       crc;         // over stored payload and two END words
+    sec_flags_t flags;
+  } sec_desc_t;
+
+  typedef struct packed {
+    slot_t     slot;
+    sec_desc_t desc;
+    claim_t    claim_return;  // pages of the claim left unused
+  } sec_close_t;
+
+  typedef struct packed {
+    slot_t  slot;
+    claim_t claim_return;
+  } sec_done_t;
+
+  typedef struct packed {
+    slot_t     slot;
+    trig_rec_t rec;
+  } trig_wr_t;
+
+  // Group 0 is the trigger record, group g in 1..4 holds links 3(g-1) to 3(g-1)+2.
+  typedef struct packed {
+    slot_t      slot;
+    logic [2:0] group;
+  } desc_rd_req_t;
+
+  localparam int unsigned DescGroups = 5;
+  localparam int unsigned DescRowWidth = 64;
+  typedef logic [2:0][DescRowWidth-1:0] desc_rows_t;
+
+  typedef struct packed {desc_rows_t rows;} desc_rd_rsp_t;
+
+  function automatic logic [DescRowWidth-1:0] pack_sec_desc(sec_desc_t desc);
+    logic [DescRowWidth-1:0] row;
+    row = '0;
+    row[$bits(sec_desc_t)-1:0] = desc;
+    return row;
+  endfunction
+
+  function automatic sec_desc_t unpack_sec_desc(logic [DescRowWidth-1:0] row);
+    return row[$bits(sec_desc_t)-1:0];
+  endfunction
+
+  function automatic desc_rows_t pack_trig_rec(trig_rec_t rec);
+    logic [3*DescRowWidth-1:0] flat;
+    flat = '0;
+    flat[$bits(trig_rec_t)-1:0] = rec;
+    return flat;
+  endfunction
+
+  function automatic trig_rec_t unpack_trig_rec(desc_rows_t rows);
+    logic [3*DescRowWidth-1:0] flat;
+    flat = rows;
+    return flat[$bits(trig_rec_t)-1:0];
+  endfunction
+
+  // EVENT MEMORY
+  typedef struct packed {
+    page_t      page;
+    line_idx_t  line;
+    line_data_t data;
+  } mem_wr_req_t;
+
+  typedef struct packed {
+    page_t     page;
+    line_idx_t line;
+  } mem_rd_req_t;
+
+  typedef struct packed {line_data_t data;} mem_rd_rsp_t;
+
+  // PAGES
+  typedef struct packed {
+    page_t page;
+    page_t next;
+  } next_wr_t;
+
+  typedef struct packed {page_t page;} next_rd_req_t;
+
+  typedef struct packed {page_t next;} next_rd_rsp_t;
+
+  // BUILDER COMMANDS
+  typedef enum logic {
+    BLD_READOUT = 1'b0,
+    BLD_DISCARD = 1'b1
+  } bld_op_e;
+
+  typedef struct packed {
+    logic         op;         // bld_op_e
+    slot_t        slot;
+    link_mask_t   link_mask;
+    trig_status_t status;
+  } bld_cmd_t;
+
+  typedef struct packed {slot_t slot;} bld_ack_t;
+
+  // Builder to readout interface. A word with eof set is not sent; it carries the
+  // mask of links whose recomputed CRC differs in data[11:0], and the readout
+  // interface replaces it with the trailer.
+  typedef struct packed {
+    logic [31:0] data;
+    logic        first;
+    logic        eof;
+  } bld_word_t;
+
+  // READOUT STREAM
+  typedef struct packed {
+    logic [31:0] data;
+    logic        first;
+    logic        last;
+  } rdo_word_t;
+
+  // APB4
+  localparam int unsigned ApbAddrWidth = 16;
+
+  typedef struct packed {
+    logic                    psel;
+    logic                    penable;
+    logic                    pwrite;
+    logic [ApbAddrWidth-1:0] paddr;
+    logic [31:0]             pwdata;
+    logic [3:0]              pstrb;
+    logic [2:0]              pprot;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic [31:0] prdata;
+    logic        pready;
+    logic        pslverr;
+  } apb_rsp_t;
+
+  // BUSY CAUSES
+  typedef enum int unsigned {
+    BUSY_SLOT     = 0,
+    BUSY_PAGE     = 1,
+    BUSY_HALT     = 2,
+    BUSY_FORCED   = 3,
+    BUSY_RECOVERY = 4
+  } busy_cause_e;
+
+  localparam int unsigned NumBusyCauses = 5;
+  typedef logic [NumBusyCauses-1:0] busy_causes_t;
+
+  // REGISTER FILE OUTPUTS
+  typedef struct packed {
+    logic                                 run_en;
+    logic                                 force_busy;
+    link_mask_t                           link_en;
+    bc_cnt_t                              orbit_len;
+    bunch_time_t                          l1_win_min;
+    bunch_time_t                          l1_win_max;
+    bunch_time_t                          l1_timeout;
+    bunch_time_t                          l2_win_min;
+    bunch_time_t                          l2_win_max;
+    bunch_time_t                          l2_timeout;
+    bunch_time_t                          link_timeout;
+    bunch_time_t                          reaction_time;
+    logic [SlotWidth:0]                   slot_reserve;
+    page_count_t                          page_reserve;
+    logic [NumViolCodes-1:0]              halt_mask;
+    logic [MaxLinks-1:0][SecLenWidth-1:0] cap;            // payload words
+    logic [MaxLinks-1:0][11:0]            bc_offset;      // bunches, below orbit_len
+  } tev_ctl_t;
+
+  typedef struct packed {
+    logic       halt_clear;
+    logic       builder_reset;
+    link_mask_t link_reset;
+  } tev_cmd_t;
+
+  // STATUS AND EVENTS INTO THE REGISTER FILE
+  typedef struct packed {
+    logic                    fill_done;             // free list filled after reset
+    logic                    run_idle;              // every slot FREE and no claim outstanding
+    logic                    halted;
+    logic                    busy;
+    busy_causes_t            busy_causes;
+    logic [SlotWidth:0]      free_slots;
+    page_count_t             free_pages;
+    logic [PageCountWidth:0] avail_pages;           // two's complement
+    logic                    builder_idle;
+    logic                    builder_reset_active;
+    link_mask_t              link_reset_active;
+  } tev_stat_t;
+
+  typedef struct packed {
+    logic        l0_busy;        // L0 received while busy
+    logic        acq_done;       // last section of an event closed
+    logic [15:0] acq_cycles;     // L1A to last close
+    logic        rdo_done;       // builder acknowledged a readout
+    logic [15:0] rdo_cycles;     // command to acknowledge
+    logic        evt_read;
+    logic        evt_discarded;
+  } tev_evt_t;
+
+endpackage
