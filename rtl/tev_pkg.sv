@@ -251,12 +251,12 @@ package tev_pkg;
     logic [3*DescRowWidth-1:0] flat;
     flat = '0;
     flat[$bits(trig_rec_t)-1:0] = rec;
-    return flat;
+    return desc_rows_t'(flat);
   endfunction
 
   function automatic trig_rec_t unpack_trig_rec(desc_rows_t rows);
     logic [3*DescRowWidth-1:0] flat;
-    flat = rows;
+    flat = {rows};
     return flat[$bits(trig_rec_t)-1:0];
   endfunction
 

@@ -1,0 +1,100 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+PDK_ROOT ?= /opt/pdk
+SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+RTL_FILES := $(filter %.sv,$(shell cat rtl/tev.f))
+# Until the top level exists every module in the design file list is a top.
+TOP ?= $(if $(filter rtl/tev_top.sv,$(RTL_FILES)),tev_top,$(shell sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(RTL_FILES)))
+
+comma := ,
+space := $(subst ,, )
+
+export BUILD_DIR := $(BUILD)
+
+.PHONY: help lint test elab model mutants mutants-ci synth clean
+
+help:
+	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
+	@echo "make test        all tests (dv/run.sh; dv/run.sh -k REGEX runs a subset)"
+	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
+	@echo "make model       Murphi models in model/ with rumur"
+	@echo "make mutants     every row of mut/mutants.tsv; mutants-ci only the units in mut/ci_units.txt"
+	@echo "mut/draw.sh -n COUNT -t TEST [-c control|data] FILE...  appends mutants to the table"
+	@echo "mut/run.sh [-c] [-f TABLE] [ID...]                         runs mutants on copies"
+	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
+	@echo "make clean       remove $(BUILD)/"
+
+# LINT
+lint:
+	@for top in $(TOP); do \
+	  echo "verilator lint $$top"; \
+	  verilator --lint-only --quiet -Wall lint/verilator.vlt -f rtl/tev.f --top-module $$top; \
+	done
+	@echo "slang $(TOP)"
+	@slang -q -Werror -f lint/slang.args -f rtl/tev.f --top $(subst $(space),$(comma),$(strip $(TOP)))
+	@echo "verible format check"
+	@status=0; \
+	for file in $$(find rtl dv -name '*.sv' | sort); do \
+	  verible-verilog-format --verify "$$file" || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+# TESTS
+test:
+	dv/run.sh
+
+# ELABORATION
+# The SRAM macros are read from the PDK as blackboxes. The Slang frontend drives
+# undriven nets from x through a buffer, so such buffers are reported.
+elab:
+	@test -d "$(SRAM_VERILOG)" || { echo "elab: no SRAM models in $(SRAM_VERILOG)"; exit 1; }
+	@mkdir -p $(BUILD)/elab
+	@for top in $(TOP); do \
+	  echo "yosys elab $$top"; \
+	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$top.log -p " \
+	    read_verilog -lib -D FUNCTIONAL $(SRAM_VERILOG)/RM_IHPSG13_[12]P_[0-9]*_bm_bist.v; \
+	    read_slang -D SYNTHESIS --ignore-assertions --ignore-timing -f rtl/tev.f --top $$top; \
+	    hierarchy -check -top $$top; \
+	    proc; \
+	    flatten; \
+	    select -assert-none t:\$$dlatch* t:\$$adlatch* t:\$$dlatchsr* t:\$$sr; \
+	    check -assert; \
+	    tee -q -o $(BUILD)/elab/$$top.buffers dump t:\$$buf; \
+	  " >/dev/null; \
+	  if grep -A2 "connect .A .*[0-9]'x" $(BUILD)/elab/$$top.buffers | grep "connect .Y"; then \
+	    echo "elab: $$top has undriven nets (driven by x above)"; \
+	    exit 1; \
+	  fi; \
+	done
+
+# MURPHI MODELS
+model:
+	@mkdir -p $(BUILD)/model
+	@models=$$(ls model/*.m 2>/dev/null) || { echo "model: no model/*.m"; exit 1; }; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "rumur $$model"; \
+	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
+	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+# MUTANTS
+mutants:
+	mut/run.sh
+
+mutants-ci:
+	mut/run.sh -c
+
+# SYNTHESIS
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
+	@test $(words $(TOP)) -eq 1 || { echo "synth: give one TOP"; exit 1; }
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(BUILD))/syn DESIGN_NAME=$(TOP) synth
+	@cat $(abspath $(BUILD))/syn/reports/ihp-sg13g2/tev/base/synth_stat.txt
+
+clean:
+	rm -rf $(BUILD)

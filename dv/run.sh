@@ -1,0 +1,145 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+usage() {
+  cat <<'EOF'
+usage: dv/run.sh [-k REGEX] [-j JOBS]
+  -k REGEX  run only tests whose name matches REGEX (grep -E)
+  -j JOBS   parallel builds and runs (default: nproc)
+Each line of dv/<area>/tests.list is "<name> <filelist> <top> [+plusargs]".
+Every (filelist, top) is built once into $BUILD_DIR/sim/<top>/ (BUILD_DIR=build).
+A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
+seconds (default 600). Tests get +TEST_NAME=<name> and a fixed random initial
+state. A failing test named in dv/known_issues.list ("<name> <reason>") is
+reported as XFAIL; a listed test that passes is XPASS and fails the run.
+EOF
+}
+
+cd "$(dirname "$0")/.."
+regex='.'
+jobs=$(nproc)
+while getopts 'k:j:h' opt; do
+  case $opt in
+    k) regex=$OPTARG ;;
+    j) jobs=$OPTARG ;;
+    *) usage; exit 2 ;;
+  esac
+done
+
+sim=${BUILD_DIR:-build}/sim
+export SIM=$sim LOGS=$sim/logs RESULTS=$sim/results
+export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-1200}
+known_list=${KNOWN_ISSUES:-dv/known_issues.list}
+mkdir -p "$LOGS" "$RESULTS"
+
+# TEST LIST
+tests=()
+declare -A seen=() build_of_top=()
+for list in dv/*/tests.list; do
+  [[ -e $list ]] || continue
+  while read -r name filelist top rest; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    [[ $name =~ $regex ]] || continue
+    if [[ -n ${seen[$name]:-} ]]; then
+      echo "dv/run.sh: test $name listed twice" >&2
+      exit 2
+    fi
+    seen[$name]=1
+    if [[ -n ${build_of_top[$top]:-} && ${build_of_top[$top]} != "$filelist" ]]; then
+      echo "dv/run.sh: top $top is built from two file lists" >&2
+      exit 2
+    fi
+    build_of_top[$top]=$filelist
+    tests+=("$name $filelist $top ${rest:-}")
+    rm -f "$RESULTS/$name"
+  done <"$list"
+done
+
+# BUILDS
+build_one() {
+  local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0
+  rm -f "$SIM/$top.built"
+  timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -O2 \
+    --x-assign unique --x-initial unique --build-jobs "$build_jobs" \
+    --top-module "$top" -f "$filelist" --Mdir "$SIM/$top" >"$log" 2>&1 </dev/null || rc=$?
+  case $rc in
+    0) touch "$SIM/$top.built" ;;
+    124 | 137) echo "build timeout" >"$SIM/$top.failed" ;;
+    *) echo "build error, see $log" >"$SIM/$top.failed" ;;
+  esac
+}
+export -f build_one
+
+tops=("${!build_of_top[@]}")
+if ((${#tops[@]} > 0)); then
+  parallel=$((${#tops[@]} < jobs ? ${#tops[@]} : jobs))
+  build_jobs=$((jobs / parallel > 0 ? jobs / parallel : 1))
+  for top in "${tops[@]}"; do
+    printf '%s\n%s\n%s\n' "${build_of_top[$top]}" "$top" "$build_jobs"
+  done | xargs -d '\n' -n 3 -P "$parallel" bash -c 'build_one "$@"' _
+fi
+
+# RUNS
+# The result file holds PASS or FAIL and a short reason.
+run_one() {
+  local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason
+  shift 3
+  if [[ ! -e $SIM/$top.built ]]; then
+    echo "FAIL $(cat "$SIM/$top.failed" 2>/dev/null || echo 'build missing')" >"$RESULTS/$name"
+    return
+  fi
+  timeout -k 10 "$TEST_TIMEOUT" "$SIM/$top/V$top" +TEST_NAME="$name" \
+    +verilator+seed+1 +verilator+rand+reset+2 "$@" >"$log" 2>&1 </dev/null || rc=$?
+  if ((rc == 124 || rc == 137)); then
+    reason="timeout after ${TEST_TIMEOUT}s"
+  elif ((rc == 0)) && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log"; then
+    echo PASS >"$RESULTS/$name"
+    return
+  elif reason=$(grep -m1 '^FAIL ' "$log"); then
+    reason=${reason#"FAIL $name: "}
+  elif reason=$(grep -m1 '%Error' "$log"); then
+    :
+  elif ((rc != 0)); then
+    reason="exit status $rc"
+  else
+    reason="no PASS $name line"
+  fi
+  echo "FAIL ${reason:0:120}" >"$RESULTS/$name"
+}
+export -f run_one
+
+if ((${#tests[@]} > 0)); then
+  printf '%s\n' "${tests[@]}" | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
+fi
+
+# REPORT
+declare -A known=()
+if [[ -f $known_list ]]; then
+  while read -r name _; do
+    [[ -z ${name:-} || $name == \#* ]] && continue
+    known[$name]=1
+  done <"$known_list"
+fi
+
+passed=0 failed=0 xfailed=0
+for entry in "${tests[@]}"; do
+  name=${entry%% *}
+  read -r verdict reason <"$RESULTS/$name" || verdict=FAIL reason="no result"
+  if [[ $verdict == PASS && -n ${known[$name]:-} ]]; then
+    echo "XPASS $name (listed in $known_list)"
+    failed=$((failed + 1))
+  elif [[ $verdict == PASS ]]; then
+    echo "PASS $name"
+    passed=$((passed + 1))
+  elif [[ -n ${known[$name]:-} ]]; then
+    echo "XFAIL $name ($reason)"
+    xfailed=$((xfailed + 1))
+  else
+    echo "FAIL $name ($reason)"
+    failed=$((failed + 1))
+  fi
+done
+
+((xfailed > 0)) && echo "$xfailed xfail"
+echo "$passed passed, $failed failed"
+((failed == 0 && passed + xfailed > 0))

@@ -1,0 +1,12 @@
+`verilator_config
+
+// Concurrent assertions sample the reset in "disable iff", which Verilator counts
+// as a synchronous use of an asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n'*"
+
+// The shared package holds the parameters of every unit and of the testbenches,
+// so the RTL alone does not use every one.
+lint_off -rule UNUSEDPARAM -file "*tev_pkg.sv"
+
+// The descriptor unpack helpers take a whole 64-bit row and use its low bits.
+lint_off -rule UNUSEDSIGNAL -file "*tev_pkg.sv" -match "*function variable*"

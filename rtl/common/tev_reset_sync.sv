@@ -1,0 +1,27 @@
+// Reset synchronizer with asynchronous assertion and two-flop synchronous release.
+module tev_reset_sync (
+    input  logic clk,
+    input  logic async_rst_n,
+    output logic sync_rst_n
+);
+
+  logic [1:0] stages;
+
+  always_ff @(posedge clk or negedge async_rst_n) begin
+    if (!async_rst_n) begin
+      stages <= '0;
+    end else begin
+      stages <= {stages[0], 1'b1};
+    end
+  end
+
+  assign sync_rst_n = stages[1];
+
+  // ASSERTIONS
+  assert property (@(posedge clk) !async_rst_n |-> !sync_rst_n)
+  else $error("tev_reset_sync: reset output released during reset");
+
+  assert property (@(posedge clk) $rose(sync_rst_n) |-> $past(async_rst_n, 2))
+  else $error("tev_reset_sync: release not delayed by two cycles");
+
+endmodule

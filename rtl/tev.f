@@ -1,0 +1,7 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+rtl/common/tev_reset_sync.sv
+rtl/common/tev_fifo.sv
+rtl/common/tev_rr_arb.sv
+rtl/common/tev_ram_sp.sv
+rtl/common/tev_ram_1r1w.sv
