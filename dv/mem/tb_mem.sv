@@ -1,0 +1,884 @@
+// Event memory testbench: tev_mem_arb and tev_page_alloc with link and builder models.
+module tb_mem;
+
+  import tev_pkg::*;
+  import tb_mem_pkg::*;
+
+  localparam tev_cfg_t Cfg = TevCfgDefault;
+  localparam int NumLinks = Cfg.NumLinks;
+  localparam int NumPages = Cfg.NumPages;
+  localparam int PageLines = Cfg.PageLines;
+  localparam int LevelWidth = $clog2(Cfg.LineFifoDepth + 1);
+  localparam int InitialSpares = Cfg.NumLinks * Cfg.SparePages;
+  localparam int KeyBase = 100_000;
+
+  logic        clk;
+  logic        rst_n;
+  string       test_name;
+  string       test;
+  int unsigned seed;
+  int          watchdog_cycles;
+  longint      cycle;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT SIGNALS
+  logic         [  NumLinks-1:0] page_req;
+  logic         [  NumLinks-1:0] page_grant;
+  page_t                         grant_page;
+  logic         [  NumLinks-1:0] next_wr_valid;
+  next_wr_t                      next_wr        [NumLinks];
+  logic         [  NumLinks-1:0] next_wr_ready;
+  logic                          next_rd_valid;
+  next_rd_req_t                  next_rd;
+  logic                          next_rd_ready;
+  logic                          next_rsp_valid;
+  next_rd_rsp_t                  next_rsp;
+  logic                          free_valid;
+  page_t                         free_page;
+  logic                          free_ready;
+  logic                          fill_done;
+  page_count_t                   free_count;
+  logic                          pop;
+  logic                          push;
+  logic         [  NumLinks-1:0] wr_valid;
+  mem_wr_req_t                   wr_req         [NumLinks];
+  logic         [  NumLinks-1:0] wr_ready;
+  logic         [LevelWidth-1:0] fifo_level     [NumLinks];
+  logic                          rd_valid;
+  mem_rd_req_t                   rd_req;
+  logic                          rd_ready;
+  logic                          rd_rsp_valid;
+  mem_rd_rsp_t                   rd_rsp;
+
+  tev_page_alloc #(
+      .Cfg(Cfg)
+  ) u_page_alloc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .page_req      (page_req),
+      .page_grant    (page_grant),
+      .grant_page    (grant_page),
+      .next_wr_valid (next_wr_valid),
+      .next_wr       (next_wr),
+      .next_wr_ready (next_wr_ready),
+      .next_rd_valid (next_rd_valid),
+      .next_rd       (next_rd),
+      .next_rd_ready (next_rd_ready),
+      .next_rsp_valid(next_rsp_valid),
+      .next_rsp      (next_rsp),
+      .free_valid    (free_valid),
+      .free_page     (free_page),
+      .free_ready    (free_ready),
+      .fill_done     (fill_done),
+      .free_count    (free_count),
+      .pop           (pop),
+      .push          (push)
+  );
+
+  tev_mem_arb #(
+      .Cfg(Cfg)
+  ) u_mem_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (wr_valid),
+      .wr_req      (wr_req),
+      .wr_ready    (wr_ready),
+      .fifo_level  (fifo_level),
+      .rd_valid    (rd_valid),
+      .rd_req      (rd_req),
+      .rd_ready    (rd_ready),
+      .rd_rsp_valid(rd_rsp_valid),
+      .rd_rsp      (rd_rsp)
+  );
+
+  // LINK MODELS
+  logic  [NumLinks-1:0] sec_valid;
+  int                   sec_len        [NumLinks];
+  int                   sec_gap        [NumLinks];
+  logic  [NumLinks-1:0] sec_planned;
+  page_t                sec_plan_first [NumLinks];
+  page_t                sec_plan_second[NumLinks];
+  logic  [NumLinks-1:0] sec_ready;
+  int                   wr_sec         [NumLinks];
+  int                   wr_line        [NumLinks];
+  logic  [NumLinks-1:0] close_valid;
+  int                   close_sec      [NumLinks];
+  int                   close_len      [NumLinks];
+  logic  [NumLinks-1:0] overflow;
+  logic  [NumLinks-1:0] link_idle;
+  int                   spare_count    [NumLinks];
+  int                   max_level      [NumLinks];
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    tb_mem_link #(
+        .Cfg (Cfg),
+        .Link(link)
+    ) u_link (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .sec_valid      (sec_valid[link]),
+        .sec_len        (sec_len[link]),
+        .sec_gap        (sec_gap[link]),
+        .sec_planned    (sec_planned[link]),
+        .sec_plan_first (sec_plan_first[link]),
+        .sec_plan_second(sec_plan_second[link]),
+        .sec_ready      (sec_ready[link]),
+        .page_req       (page_req[link]),
+        .page_grant     (page_grant[link]),
+        .grant_page     (grant_page),
+        .next_wr_valid  (next_wr_valid[link]),
+        .next_wr        (next_wr[link]),
+        .next_wr_ready  (next_wr_ready[link]),
+        .wr_valid       (wr_valid[link]),
+        .wr_req         (wr_req[link]),
+        .wr_ready       (wr_ready[link]),
+        .fifo_level     (fifo_level[link]),
+        .wr_sec         (wr_sec[link]),
+        .wr_line        (wr_line[link]),
+        .close_valid    (close_valid[link]),
+        .close_sec      (close_sec[link]),
+        .close_len      (close_len[link]),
+        .overflow       (overflow[link]),
+        .idle           (link_idle[link]),
+        .spare_count    (spare_count[link]),
+        .max_level      (max_level[link])
+    );
+  end
+
+  // FAILURE
+  task automatic fail(string reason);
+    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
+    $fatal(1, "%s", reason);
+  endtask
+
+  // SECTION FEED
+  // The test queues sections per link; a link takes the front one when it is ready.
+  int    feed_len    [NumLinks][$];
+  int    feed_gap    [NumLinks][$];
+  logic  feed_planned[NumLinks][$];
+  page_t feed_first  [NumLinks][$];
+  page_t feed_second [NumLinks][$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_valid <= '0;
+    end else begin
+      for (int link = 0; link < NumLinks; link++) begin
+        if (sec_valid[link] && sec_ready[link]) begin
+          void'(feed_len[link].pop_front());
+          void'(feed_gap[link].pop_front());
+          void'(feed_planned[link].pop_front());
+          void'(feed_first[link].pop_front());
+          void'(feed_second[link].pop_front());
+        end
+        sec_valid[link] <= feed_len[link].size() != 0;
+        if (feed_len[link].size() != 0) begin
+          sec_len[link]         <= feed_len[link][0];
+          sec_gap[link]         <= feed_gap[link][0];
+          sec_planned[link]     <= feed_planned[link][0];
+          sec_plan_first[link]  <= feed_first[link][0];
+          sec_plan_second[link] <= feed_second[link][0];
+        end
+      end
+    end
+  end
+
+  task automatic feed(int link, int len, int gap);
+    feed_len[link].push_back(len);
+    feed_gap[link].push_back(gap);
+    feed_planned[link].push_back(1'b0);
+    feed_first[link].push_back('0);
+    feed_second[link].push_back('0);
+  endtask
+
+  task automatic feed_planned_section(int link, int len, page_t first, page_t second);
+    feed_len[link].push_back(len);
+    feed_gap[link].push_back(0);
+    feed_planned[link].push_back(1'b1);
+    feed_first[link].push_back(first);
+    feed_second[link].push_back(second);
+  endtask
+
+  function automatic int feed_pending();
+    int pending;
+    pending = 0;
+    for (int link = 0; link < NumLinks; link++) pending += feed_len[link].size();
+    return pending;
+  endfunction
+
+  // SCOREBOARD STATE
+  int         owner              [          NumPages];
+  page_t      chain_next         [          NumPages];
+  line_data_t memory_model       [NumPages*PageLines];
+  logic       memory_written     [NumPages*PageLines];
+  int         section_first      [int];
+  int         section_len        [int];
+  int         closed_queue       [                 $];
+  int         grants_since_reset;
+  int         model_free;
+  int         sections_closed;
+  int         sections_read;
+  int         sections_discarded;
+  int         lines_checked;
+  int         max_chain_writes;
+  int         max_pending_links;
+
+  // Reads and next reads in flight: cycle of the transfer and the expected value
+  longint     read_cycle         [                 $];
+  line_data_t read_expected      [                 $];
+  int         read_address       [                 $];
+  logic       read_checked       [                 $];
+  longint     next_cycle         [                 $];
+  page_t      next_expected      [                 $];
+  logic       next_checked       [                 $];
+
+  // Driven by the builder with each read: the line regenerated from its section
+  line_data_t rd_expected;
+  logic       rd_check;
+  logic       next_check;
+  page_t      next_rd_expected;
+
+  function automatic int count_free();
+    int count;
+    count = 0;
+    for (int page = 0; page < NumPages; page++) if (owner[page] == OwnerFree) count++;
+    return count;
+  endfunction
+
+  task automatic reset_scoreboard();
+    for (int page = 0; page < NumPages; page++) begin
+      owner[page] = OwnerFree;
+    end
+    for (int index = 0; index < NumPages * PageLines; index++) memory_written[index] = 1'b0;
+    section_first.delete();
+    section_len.delete();
+    closed_queue.delete();
+    read_cycle.delete();
+    read_expected.delete();
+    read_address.delete();
+    read_checked.delete();
+    next_cycle.delete();
+    next_expected.delete();
+    next_checked.delete();
+    grants_since_reset = 0;
+    model_free = NumPages;
+    sections_closed = 0;
+    sections_read = 0;
+    sections_discarded = 0;
+  endtask
+
+  // MONITOR
+  always @(posedge clk) begin
+    int index;
+    int key;
+    int pending_links;
+    int chain_writes;
+    cycle++;
+    if (cycle > watchdog_cycles) fail("watchdog expired");
+    if (rst_n) begin
+      if (overflow != '0) fail($sformatf("line FIFO overflow on links %b", overflow));
+
+      // Free count is registered, so it matches the model of the previous edge.
+      if (fill_done && int'(free_count) != model_free) begin
+        fail($sformatf("free_count %0d, expected %0d", free_count, model_free));
+      end
+
+      // Page grants
+      if (page_grant != '0) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (page_grant[link]) begin
+            if (owner[grant_page] != OwnerFree) begin
+              fail($sformatf(
+                   "page %0d granted to link %0d while owned by %0d",
+                   grant_page,
+                   link,
+                   owner[grant_page]
+                   ));
+            end
+            owner[grant_page] = link;
+          end
+        end
+        if (pop != (grants_since_reset >= InitialSpares)) fail("pop pulse wrong");
+        grants_since_reset++;
+        model_free--;
+      end else if (pop) begin
+        fail("pop without a grant");
+      end
+
+      // Line writes
+      pending_links = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (page_req[link]) pending_links++;
+        if (wr_valid[link] && wr_ready[link]) begin
+          if (owner[wr_req[link].page] != link) begin
+            fail($sformatf(
+                 "link %0d writes page %0d owned by %0d",
+                 link,
+                 wr_req[link].page,
+                 owner[wr_req[link].page]
+                 ));
+          end
+          index = int'(wr_req[link].page) * PageLines + int'(wr_req[link].line);
+          memory_model[index] = wr_req[link].data;
+          memory_written[index] = 1'b1;
+          if (wr_line[link] == 0) section_first[link*KeyBase+wr_sec[link]] = wr_req[link].page;
+        end
+      end
+      if (pending_links > max_pending_links) max_pending_links = pending_links;
+
+      // Chain writes
+      chain_writes = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        if (next_wr_valid[link]) chain_writes++;
+        if (next_wr_valid[link] && next_wr_ready[link]) begin
+          if (owner[next_wr[link].page] != link || owner[next_wr[link].next] != link) begin
+            fail($sformatf(
+                 "link %0d chains pages %0d and %0d it does not own",
+                 link,
+                 next_wr[link].page,
+                 next_wr[link].next
+                 ));
+          end
+          chain_next[next_wr[link].page] = next_wr[link].next;
+        end
+      end
+      if (chain_writes > max_chain_writes) max_chain_writes = chain_writes;
+
+      // Section closes
+      for (int link = 0; link < NumLinks; link++) begin
+        if (close_valid[link]) begin
+          key = link * KeyBase + close_sec[link];
+          section_len[key] = close_len[link];
+          closed_queue.push_back(key);
+          sections_closed++;
+        end
+      end
+
+      // Frees
+      if (push != (free_valid && free_ready)) fail("push pulse wrong");
+      if (free_valid && free_ready) begin
+        if (owner[free_page] != OwnerBuilder) begin
+          fail($sformatf("page %0d freed while owned by %0d", free_page, owner[free_page]));
+        end
+        owner[free_page] = OwnerFree;
+        model_free++;
+      end
+
+      // Next-pointer reads
+      if (next_rd_valid && next_rd_ready) begin
+        if (next_check && owner[next_rd.page] != OwnerBuilder) begin
+          fail($sformatf(
+               "next pointer of page %0d read while owned by %0d", next_rd.page, owner[next_rd.page]
+               ));
+        end
+        next_cycle.push_back(cycle);
+        next_expected.push_back(next_rd_expected);
+        next_checked.push_back(next_check);
+      end
+      if (next_rsp_valid) begin
+        if (next_cycle.size() == 0) fail("next pointer response without a read");
+        if (cycle - next_cycle[0] != Cfg.NextReadLatency) fail("next pointer latency");
+        if (next_checked[0] && next_rsp.next !== next_expected[0]) begin
+          fail($sformatf("next pointer %0d, expected %0d", next_rsp.next, next_expected[0]));
+        end
+        void'(next_cycle.pop_front());
+        void'(next_expected.pop_front());
+        void'(next_checked.pop_front());
+      end
+
+      // Line reads
+      if (rd_valid && rd_ready) begin
+        index = int'(rd_req.page) * PageLines + int'(rd_req.line);
+        if (rd_check && !memory_written[index]) fail("read of a line never written");
+        if (rd_check && memory_model[index] !== rd_expected) begin
+          fail(
+              $sformatf(
+              "page %0d line %0d written with other data than its section", rd_req.page, rd_req.line
+              ));
+        end
+        read_cycle.push_back(cycle);
+        read_expected.push_back(rd_expected);
+        read_address.push_back(index);
+        read_checked.push_back(rd_check);
+      end
+      if (rd_rsp_valid) begin
+        if (read_cycle.size() == 0) fail("read data without a read");
+        if (cycle - read_cycle[0] != Cfg.MemReadLatency) fail("read latency");
+        if (read_checked[0] && rd_rsp.data !== read_expected[0]) begin
+          fail($sformatf(
+               "page %0d line %0d read %h, expected %h",
+               read_address[0] / PageLines,
+               read_address[0] % PageLines,
+               rd_rsp.data,
+               read_expected[0]
+               ));
+        end
+        if (read_checked[0]) lines_checked++;
+        void'(read_cycle.pop_front());
+        void'(read_expected.pop_front());
+        void'(read_address.pop_front());
+        void'(read_checked.pop_front());
+      end
+    end
+  end
+
+  // BUILDER MODEL
+  logic  builder_enable;
+  logic  builder_hoard;  // keep pages in the pool instead of freeing them
+  logic  builder_abort;
+  logic  builder_busy;
+  int    discard_percent;
+  int    read_gap;
+  page_t pool                                                             [$];
+
+  task automatic wait_cycle();
+    @(posedge clk);
+  endtask
+
+  task automatic next_read(page_t page, page_t expected, logic check);
+    @(negedge clk);
+    next_rd_valid    = 1'b1;
+    next_rd.page     = page;
+    next_rd_expected = expected;
+    next_check       = check;
+    do wait_cycle(); while (!next_rd_ready && !builder_abort);
+    @(negedge clk);
+    next_rd_valid = 1'b0;
+    if (builder_abort) return;
+    // The monitor checks the value and the latency.
+    repeat (Cfg.NextReadLatency) wait_cycle();
+  endtask
+
+  task automatic read_page_lines(int link, int sec, int len, page_t page, int page_index);
+    int first_line;
+    int last_line;
+    int burst;
+    first_line = page_index * PageLines;
+    last_line  = lines_of(len) - 1;
+    if (last_line > first_line + PageLines - 1) last_line = first_line + PageLines - 1;
+    burst = 0;
+    for (int line = first_line; line <= last_line; line++) begin
+      @(negedge clk);
+      rd_valid    = 1'b1;
+      rd_req.page = page;
+      rd_req.line = line_idx_t'(line % PageLines);
+      rd_expected = payload_line(link, sec, len, line);
+      rd_check    = 1'b1;
+      do wait_cycle(); while (!rd_ready && !builder_abort);
+      if (builder_abort) break;
+      burst++;
+      if (burst == Cfg.ReadBurst && read_gap > 0) begin
+        @(negedge clk);
+        rd_valid = 1'b0;
+        repeat (read_gap) wait_cycle();
+        burst = 0;
+      end
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+  endtask
+
+  task automatic free_one(page_t page);
+    @(negedge clk);
+    free_valid = 1'b1;
+    free_page  = page;
+    do wait_cycle(); while (!free_ready && !builder_abort);
+    @(negedge clk);
+    free_valid = 1'b0;
+  endtask
+
+  task automatic build_section(int key);
+    int    link;
+    int    sec;
+    int    len;
+    int    pages_used;
+    logic  discard;
+    page_t pages[$];
+    link = key / KeyBase;
+    sec = key % KeyBase;
+    len = section_len[key];
+    pages_used = (lines_of(len) + PageLines - 1) / PageLines;
+    pages.push_back(page_t'(section_first[key]));
+    for (int index = 1; index < pages_used; index++) pages.push_back(chain_next[pages[index-1]]);
+    foreach (pages[index]) begin
+      if (owner[pages[index]] != link) begin
+        fail($sformatf(
+             "section page %0d owned by %0d, not link %0d", pages[index], owner[pages[index]], link
+             ));
+      end
+      owner[pages[index]] = OwnerBuilder;
+    end
+    discard = !builder_hoard && ($urandom % 100) < discard_percent;
+    for (int index = 0; index < pages_used; index++) begin
+      fork
+        if (index + 1 < pages_used) next_read(pages[index], pages[index+1], 1'b1);
+        if (!discard) read_page_lines(link, sec, len, pages[index], index);
+      join
+      if (builder_abort) return;
+      if (builder_hoard) begin
+        owner[pages[index]] = OwnerPool;
+        pool.push_back(pages[index]);
+      end else begin
+        free_one(pages[index]);
+        if (builder_abort) return;
+      end
+    end
+    if (discard) sections_discarded++;
+    else sections_read++;
+  endtask
+
+  initial begin
+    builder_busy = 1'b0;
+    forever begin
+      wait_cycle();
+      if (!builder_abort && builder_enable && rst_n && closed_queue.size() != 0) begin
+        builder_busy = 1'b1;
+        build_section(closed_queue.pop_front());
+        builder_busy = 1'b0;
+      end
+    end
+  end
+
+  task automatic free_pool();
+    while (pool.size() != 0) begin
+      page_t page;
+      page = pool.pop_front();
+      owner[page] = OwnerBuilder;
+      free_one(page);
+    end
+  endtask
+
+  // SEQUENCING
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    builder_abort = 1'b1;
+    for (int link = 0; link < NumLinks; link++) begin
+      feed_len[link].delete();
+      feed_gap[link].delete();
+      feed_planned[link].delete();
+      feed_first[link].delete();
+      feed_second[link].delete();
+    end
+    repeat (3) wait_cycle();
+    wait (!builder_busy);
+    @(negedge clk);
+    rd_valid = 1'b0;
+    next_rd_valid = 1'b0;
+    free_valid = 1'b0;
+    reset_scoreboard();
+    pool.delete();
+    builder_abort = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_fill();
+    while (!fill_done) wait_cycle();
+    if (int'(free_count) != NumPages - InitialSpares) fail("free count after fill");
+    for (int link = 0; link < NumLinks; link++) begin
+      if (spare_count[link] != Cfg.SparePages) fail("initial spares missing");
+    end
+  endtask
+
+  task automatic wait_idle();
+    logic idle;
+    do begin
+      wait_cycle();
+      idle = link_idle == '1 && feed_pending() == 0 && sec_valid == '0 && !builder_busy &&
+          (closed_queue.size() == 0 || !builder_enable);
+    end while (!idle);
+    repeat (8) wait_cycle();
+  endtask
+
+  // Everything back: every page free or held as a spare
+  task automatic final_checks();
+    int spares;
+    int held;
+    wait_idle();
+    free_pool();
+    repeat (4) wait_cycle();
+    spares = 0;
+    held   = 0;
+    for (int link = 0; link < NumLinks; link++) spares += spare_count[link];
+    for (int page = 0; page < NumPages; page++) begin
+      if (owner[page] != OwnerFree) held++;
+      if (owner[page] != OwnerFree && (owner[page] < 0 || owner[page] >= NumLinks)) begin
+        fail($sformatf("page %0d left with owner %0d", page, owner[page]));
+      end
+    end
+    if (held != spares) fail($sformatf("%0d pages held by links, %0d spares", held, spares));
+    if (int'(free_count) != NumPages - spares) fail("free count at the end");
+    if (sections_read + sections_discarded != sections_closed) fail("sections not built");
+  endtask
+
+  // TESTS
+  task automatic random_traffic(int rounds, int min_len, int max_len);
+    for (int round = 0; round < rounds; round++) begin
+      while (int'(free_count) < 150 || feed_pending() > NumLinks) wait_cycle();
+      for (int link = 0; link < NumLinks; link++) begin
+        feed(link, min_len + int'($urandom % (max_len - min_len + 1)), 0);
+      end
+    end
+  endtask
+
+  task automatic test_full_rate();
+    discard_percent = 20;
+    read_gap = 2;
+    builder_enable = 1'b1;
+    random_traffic(24, 200, 1024);
+  endtask
+
+  task automatic test_crossings();
+    discard_percent = 10;
+    read_gap = 2;
+    builder_enable = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) feed(link, 4 * PageLines * 2 + 40, 0);
+    end
+    wait_idle();
+    $display("crossings: up to %0d chain writes and %0d refill requests waiting at once",
+             max_chain_writes, max_pending_links);
+  endtask
+
+  task automatic test_short_sections();
+    discard_percent = 0;
+    read_gap = 0;
+    builder_enable = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      wait_idle();
+      for (int section = 0; section < 8; section++) begin
+        for (int link = 0; link < NumLinks; link++) feed(link, WordsPerLine, 0);
+      end
+    end
+  endtask
+
+  task automatic test_r7();
+    discard_percent = 10;
+    read_gap = 1;
+    builder_enable = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      while (int'(free_count) < 150 || feed_pending() > NumLinks) wait_cycle();
+      for (int link = 0; link < NumLinks; link++) begin
+        feed(link, WordsPerPage * (1 + int'($urandom % 3)) + 1 + int'($urandom % 4), 0);
+      end
+    end
+  endtask
+
+  // Twelve links in phase with first pages of one residue. At line 32 links 0 to 10
+  // stay on that residue and link 11 moves to the bank of their line 34.
+  task automatic test_staircase();
+    page_t residue_pages[Cfg.NumBanks][$];
+    page_t first;
+    page_t second;
+    int    residue;
+    discard_percent = 0;
+    read_gap = 4;
+    builder_enable = 1'b1;
+
+    // Hoard pages through one-line sections
+    builder_hoard = 1'b1;
+    for (int round = 0; round < 20; round++) begin
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) feed(link, 1, 0);
+    end
+    wait_idle();
+    builder_hoard = 1'b0;
+    while (pool.size() != 0) begin
+      first = pool.pop_front();
+      residue_pages[first%Cfg.NumBanks].push_back(first);
+    end
+
+    for (int round = 0; round < 4; round++) begin
+      residue = round % Cfg.NumBanks;
+      if (residue_pages[residue].size() < 2 * NumLinks ||
+          residue_pages[(residue+2)%Cfg.NumBanks].size() < 1) begin
+        fail("pool too small");
+      end
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) begin
+        first = residue_pages[residue].pop_front();
+        if (link == NumLinks - 1) second = residue_pages[(residue+2)%Cfg.NumBanks].pop_front();
+        else second = residue_pages[residue].pop_front();
+        owner[first]  = link;
+        owner[second] = link;
+        feed_planned_section(link, 48 * WordsPerLine, first, second);
+      end
+    end
+
+    // Unused pages go back to the pool.
+    for (int bank = 0; bank < Cfg.NumBanks; bank++) begin
+      while (residue_pages[bank].size() != 0) pool.push_back(residue_pages[bank].pop_front());
+    end
+    wait_idle();
+    $display("staircase: peak FIFO level of link %0d is %0d", NumLinks - 1, max_level[NumLinks-1]);
+  endtask
+
+  // Links in phase on planned pages of two residues only, so lines of many links
+  // meet in one bank at the start and again after the page crossing.
+  task automatic test_convoy();
+    page_t residue_pages[Cfg.NumBanks][$];
+    page_t first;
+    page_t second;
+    int    residue[2];
+    int    pick;
+    discard_percent = 0;
+    read_gap = 2;
+    builder_enable = 1'b1;
+    builder_hoard = 1'b1;
+    for (int round = 0; round < 30; round++) begin
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) feed(link, 1, 0);
+    end
+    wait_idle();
+    while (pool.size() != 0) begin
+      first = pool.pop_front();
+      residue_pages[first%Cfg.NumBanks].push_back(first);
+    end
+    for (int round = 0; round < 12; round++) begin
+      residue[0] = int'($urandom % Cfg.NumBanks);
+      residue[1] = int'($urandom % Cfg.NumBanks);
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) begin
+        pick = int'($urandom % 2);
+        if (residue_pages[residue[pick]].size() == 0) pick = 1 - pick;
+        if (residue_pages[residue[pick]].size() == 0) fail("pool too small");
+        first = residue_pages[residue[pick]].pop_front();
+        pick  = int'($urandom % 2);
+        if (residue_pages[residue[pick]].size() == 0) pick = 1 - pick;
+        if (residue_pages[residue[pick]].size() == 0) fail("pool too small");
+        second = residue_pages[residue[pick]].pop_front();
+        owner[first] = link;
+        owner[second] = link;
+        feed_planned_section(link, WordsPerPage + WordsPerLine * int'(1 + $urandom % 31), first,
+                             second);
+      end
+      wait_idle();
+      // Pages come back through the builder into the pool.
+      while (pool.size() != 0) begin
+        first = pool.pop_front();
+        residue_pages[first%Cfg.NumBanks].push_back(first);
+      end
+    end
+    builder_hoard = 1'b0;
+    for (int bank = 0; bank < Cfg.NumBanks; bank++) begin
+      while (residue_pages[bank].size() != 0) pool.push_back(residue_pages[bank].pop_front());
+    end
+  endtask
+
+  // Free pages drained to exactly zero with four links still asking, then refilled.
+  task automatic test_drain();
+    int rounds;
+    discard_percent = 0;
+    read_gap = 0;
+    builder_enable = 1'b0;
+    rounds = (NumPages - InitialSpares) / NumLinks;
+    for (int round = 0; round < rounds; round++) begin
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) feed(link, WordsPerPage, 0);
+    end
+    wait_idle();
+    for (int link = 0; link < (NumPages - InitialSpares) % NumLinks; link++) begin
+      feed(link, WordsPerPage, 0);
+    end
+    wait_idle();
+    if (free_count != 0) fail($sformatf("free count %0d after the drain", free_count));
+    for (int link = 0; link < 4; link++) feed(link, WordsPerPage, 0);
+    wait_idle();
+    repeat (200) begin
+      wait_cycle();
+      if (page_grant != '0) fail("page granted from an empty free list");
+    end
+    if (page_req[3:0] != 4'hf) fail("links not waiting for spares");
+    builder_enable = 1'b1;
+  endtask
+
+  // Reset under traffic, then a read and a next read in the first cycle after it
+  // and a section start in the first cycle after fill_done.
+  task automatic test_reset();
+    discard_percent = 20;
+    read_gap = 2;
+    builder_enable = 1'b1;
+    random_traffic(4, 200, 1024);
+    repeat (300 + $urandom % 100) wait_cycle();
+    do_reset();
+    next_check    = 1'b0;
+    rd_check      = 1'b0;
+    rd_valid      = 1'b1;
+    rd_req.page   = page_t'($urandom);
+    rd_req.line   = line_idx_t'($urandom);
+    next_rd_valid = 1'b1;
+    next_rd.page  = page_t'($urandom);
+    fork
+      begin
+        do wait_cycle(); while (!rd_ready);
+        @(negedge clk);
+        rd_valid = 1'b0;
+      end
+      begin
+        do wait_cycle(); while (!next_rd_ready);
+        @(negedge clk);
+        next_rd_valid = 1'b0;
+      end
+    join
+    while (!fill_done) wait_cycle();
+    wait_fill();
+    for (int link = 0; link < NumLinks; link++) feed(link, 300, 0);
+    random_traffic(6, 100, 800);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    builder_enable = 1'b0;
+    builder_hoard = 1'b0;
+    builder_abort = 1'b0;
+    lines_checked = 0;
+    max_chain_writes = 0;
+    max_pending_links = 0;
+    rd_valid = 1'b0;
+    rd_check = 1'b1;
+    next_check = 1'b1;
+    next_rd_valid = 1'b0;
+    free_valid = 1'b0;
+    rd_req = '0;
+    next_rd = '0;
+    free_page = '0;
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_mem";
+    if (!$value$plusargs("TEST=%s", test)) test = "full_rate";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400_000;
+    void'($urandom(seed));
+    reset_scoreboard();
+    repeat (3) wait_cycle();
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_fill();
+
+    case (test)
+      "full_rate": test_full_rate();
+      "crossings": test_crossings();
+      "short_sections": test_short_sections();
+      "r7": test_r7();
+      "staircase": test_staircase();
+      "drain": test_drain();
+      "convoy": test_convoy();
+      "reset": test_reset();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    builder_enable = 1'b1;
+    final_checks();
+    if (lines_checked == 0 && test != "drain") fail("no line was read back");
+    $display("%0d sections, %0d read, %0d discarded, %0d lines checked, peak FIFO levels:",
+             sections_closed, sections_read, sections_discarded, lines_checked);
+    for (int link = 0; link < NumLinks; link++) $write(" %0d", max_level[link]);
+    $display("");
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
