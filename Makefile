@@ -72,11 +72,12 @@ elab:
 # MURPHI MODELS
 model:
 	@mkdir -p $(BUILD)/model
+	@command -v rumur >/dev/null || { echo "model: rumur is not installed (Debian package rumur)"; exit 1; }
 	@models=$$(ls model/*.m 2>/dev/null) || { echo "model: no model/*.m"; exit 1; }; \
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
 	  echo "rumur $$model"; \
-	  rumur --output $(BUILD)/model/$$name.c $$model; \
+	  rumur --scalarset-schedules off --output $(BUILD)/model/$$name.c $$model; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$name; \
 	done

@@ -311,10 +311,15 @@ Windows and timeouts are counted in bunches from the L0:
 * an L2 decision is expected from ``L2_WINDOW.MIN`` to ``L2_WINDOW.MAX`` bunches, and
   an event without one after ``L2_TIMEOUT`` bunches has timed out.
 
-A decision is compared with every event pending at its level. If it matches an event
-that is not the oldest pending one, every older pending event at that level times
-out at once, and the decision is applied to its own event. So one lost decision
-costs one event.
+A decision is compared with every event pending at its level, and the oldest match
+is taken. If it is not the oldest pending event, every older pending event at that
+level times out at once and is reported, and the decision is applied to its own
+event. So one lost decision costs one event. A decision that matches no pending
+event at its level is reported as L2_NOT_L1A if it is an L2 decision for an event
+still waiting for its L1, as DUPLICATE if its event is in flight past that level,
+and as ORPHAN otherwise. A second decision never changes the first. An L2 decision
+that arrives before the L1A of its event is therefore lost, and the event is
+discarded at its L2 timeout without a fragment.
 
 Violations
 ~~~~~~~~~~
@@ -393,10 +398,13 @@ Reserves and busy
 The claim of a link is ``ceil(LINK_CAP / 128)`` pages, and the claim of an event is
 the sum of the claims of the links in its mask. The block keeps the number of free
 slots and the number of *available* pages, which is the number of free pages less
-the part of the claims of the events in flight that has not yet been used. A page
-that a section starts to fill is taken from its event's claim. When a section closes,
-its unused claim is returned. When an event ends at L1 (reject or timeout), its whole
-claim is returned.
+the part of the claims of the events in flight that has not yet been used. Every
+link holds two spare pages, and a section fills a spare first. A page is taken from
+its event's claim when the allocator grants the link a new spare to replace the one
+used, not when the section starts to fill it. Charging at first use instead would
+count a page that is still owed to a link as available, and the reserve could go
+negative. When a section closes, its unused claim is returned. When an event ends at
+L1 (reject or timeout), its whole claim is returned.
 
 An L0 is taken when a slot is free and the available pages cover its claim.
 ``busy`` is the OR of these causes, each visible in ``STATUS.BUSY_CAUSES``:
