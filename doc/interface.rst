@@ -171,9 +171,14 @@ event:
   expected one: the expected event's section closes empty with flag MISSING, and the
   section of the following event opens.
 * Anything else, or no expected event: the header is *stray*. Its words are
-  discarded up to and including the END pair or up to the next HEADER. Every
-  discarded word counts as a stray word. The link keeps waiting for its expected
-  header.
+  discarded up to and including the END pair or up to the next HEADER. The stray
+  header counts once as a stray word, and every other discarded word other than
+  IDLE counts once. The link keeps waiting for its expected header.
+
+A header never matches if bits 11:8 of the HEADER word or bits 15:12 of the bunch
+word are not zero, or if its bunch counter is ``ORBIT_LEN`` or more. A word in the
+cycle where a section closes by its second END or by a HEADER wins over a deadline
+that passes in the same cycle, so the section gets no TIMEOUT flag.
 
 A HEADER always ends whatever the link is doing. An open section closes with flag
 NO_END, and a section that is being consumed (after a cap, a reject or a stray
@@ -184,8 +189,9 @@ counted as a stray word, and the interrupting word is processed.
 Payload and end
 ~~~~~~~~~~~~~~~
 
-Payload words are stored in order. A word with ``code_err`` is stored and sets flag
-CODE_ERR. A control word other than IDLE, HEADER or END inside the payload is
+Payload words are stored in order. A stored payload word with ``code_err`` sets flag
+CODE_ERR and counts as a code-error word. ``code_err`` on any other word (header,
+END, dropped or discarded words) is ignored. A control word other than IDLE, HEADER or END inside the payload is
 dropped and sets flag UNEXP_CTRL.
 
 The first END word ends the payload. The next non-IDLE word should be the second
@@ -215,8 +221,11 @@ Reject
 ~~~~~~
 
 If the expected event is L2-rejected (or its L2 times out) while its section is open,
-the link stops storing, consumes words up to the END pair and closes the section.
-A rejected event's header is still recognised, so its data never counts as stray.
+the link stops storing, consumes words up to the END pair and closes the section
+with what it stored before the reject. A rejected event's header is still
+recognised, so its data never counts as stray. If the reject is known before the
+header arrives, nothing is stored and the section closes with length 0 on its END
+pair.
 
 Disabled link
 ~~~~~~~~~~~~~

@@ -8,3 +8,6 @@ rtl/common/tev_ram_1r1w.sv
 rtl/tev_page_alloc.sv
 rtl/tev_mem_arb.sv
 rtl/tev_desc_store.sv
+rtl/tev_link_parse.sv
+rtl/tev_link_store.sv
+rtl/tev_link_rx.sv

@@ -1,0 +1,12 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+rtl/common/tev_fifo.sv
+rtl/tev_link_parse.sv
+rtl/tev_link_store.sv
+rtl/tev_link_rx.sv
+dv/link_rx/tb_link_rx_pkg.sv
+dv/link_rx/tb_link_driver.sv
+dv/link_rx/tb_link_exp.sv
+dv/link_rx/tb_link_mem.sv
+dv/link_rx/tb_link_desc.sv
+dv/link_rx/tb_link_rx.sv

@@ -1,0 +1,131 @@
+// Descriptor store model: takes section closes with random ready and checks them.
+module tb_link_desc (
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                close_valid,
+    input  tev_pkg::sec_close_t close,
+    output logic                close_ready,
+    output int unsigned         closes_checked
+);
+
+  import tb_link_rx_pkg::*;
+
+  bit verbose;
+
+  initial verbose = $test$plusargs("VERBOSE");
+
+  // SECTION CHECK
+  // Reads the section back through its chain and hands its pages back.
+  function automatic void check_close(tev_pkg::sec_close_t actual);
+    close_t      expected;
+    int unsigned page;
+    int unsigned line;
+    int unsigned lines;
+    int unsigned pages;
+    string       name;
+    if (closes_checked >= expected_close.size()) begin
+      fail($sformatf(
+           "unexpected close of slot %0d len %0d flags %02h",
+           actual.slot,
+           actual.desc.len,
+           actual.desc.flags
+           ));
+      return;
+    end
+    expected = expected_close[closes_checked];
+    name = $sformatf("close %0d (event %0d)", closes_checked, expected.event_index);
+    if (verbose)
+      $display(
+          "%0t %s: slot %0d len %0d flags %02h crc %08h claim %0d",
+          $time,
+          name,
+          actual.slot,
+          actual.desc.len,
+          actual.desc.flags,
+          actual.desc.crc,
+          actual.claim_return
+      );
+    if (32'(actual.slot) != expected.slot)
+      fail($sformatf("%s: slot %0d, expected %0d", name, actual.slot, expected.slot));
+    if (32'(actual.desc.len) != expected.len)
+      fail($sformatf("%s: len %0d, expected %0d", name, actual.desc.len, expected.len));
+    if (actual.desc.flags != expected.flags)
+      fail($sformatf("%s: flags %02h, expected %02h", name, actual.desc.flags, expected.flags));
+    if (actual.desc.crc != expected.crc)
+      fail($sformatf("%s: crc %08h, expected %08h", name, actual.desc.crc, expected.crc));
+    if (32'(actual.claim_return) != expected.claim_return)
+      fail($sformatf(
+           "%s: claim return %0d, expected %0d", name, actual.claim_return, expected.claim_return));
+    if (32'(actual.desc.len) != expected.len || expected.len == 0) return;
+
+    // payload through the chain
+    page  = 32'(actual.desc.first_page);
+    lines = (expected.len + 3) / 4;
+    pages = (expected.len + WordsPerPage - 1) / WordsPerPage;
+    for (int unsigned page_index = 0; page_index < pages; page_index++) begin
+      int unsigned first_line;
+      int unsigned last_line;
+      if (page_state[page] != PageUsed) begin
+        fail($sformatf("%s: page %0d of the chain is not in use", name, page));
+        return;
+      end
+      first_line = page_index * PageLines;
+      last_line  = (lines < first_line + PageLines) ? lines : first_line + PageLines;
+      for (
+          int unsigned line_index = first_line; line_index < first_line + PageLines; line_index++
+      ) begin
+        line = line_index - first_line;
+        if (line_index < last_line) begin
+          if (!mem_written[page][line]) begin
+            fail($sformatf("%s: line %0d of page %0d not written", name, line, page));
+            return;
+          end
+          for (int unsigned lane = 0; lane < 4; lane++) begin
+            int unsigned word;
+            logic [15:0] value;
+            word  = line_index * 4 + lane;
+            value = mem_line[page][line][16*lane+:16];
+            if (word < expected.len) begin
+              if (value != expected_payload[expected.payload_offset+word])
+                fail($sformatf(
+                     "%s: word %0d is %04h, expected %04h",
+                     name,
+                     word,
+                     value,
+                     expected_payload[expected.payload_offset+word]
+                     ));
+            end else if (value != 16'h0000) begin
+              fail($sformatf("%s: unused lane %0d of the last line is %04h", name, lane, value));
+            end
+          end
+        end else if (mem_written[page][line]) begin
+          fail($sformatf("%s: line %0d of page %0d written past the section", name, line, page));
+        end
+      end
+      release_list.push_back(page);
+      if (page_index + 1 < pages) begin
+        if (!next_written[page]) begin
+          fail($sformatf("%s: no chain write from page %0d", name, page));
+          return;
+        end
+        page = 32'(next_page[page]);
+      end else if (next_written[page]) begin
+        fail($sformatf("%s: chain write from its last page %0d", name, page));
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closes_checked = 0;
+      close_ready <= 1'b0;
+    end else begin
+      if (close_valid && close_ready) begin
+        check_close(close);
+        closes_checked++;
+      end
+      close_ready <= rng_percent(StreamDesc, cfg_desc_ready_percent);
+    end
+  end
+
+endmodule

@@ -1,0 +1,126 @@
+// Front-end link word driver with idle gaps, link reset and event flag actions.
+module tb_link_driver (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_enable,
+    input  logic              reset_active,
+    output tev_pkg::link_in_t link_in,
+    output logic              reset_req,
+    output logic              done           // every item sent
+);
+
+  import tb_link_rx_pkg::*;
+
+  int unsigned item_index;
+  bit          at_edge;  // already at a falling edge, drive without waiting
+
+  assign done = item_index == items.size();
+
+  // IDLE CYCLES
+  // An idle cycle is a cycle without valid or one with an IDLE control word.
+  task automatic drive_idle();
+    link_in = '0;
+    if (rng_percent(StreamDriver, cfg_idle_word_percent)) begin
+      link_in.valid = 1'b1;
+      link_in.ctrl = 1'b1;
+      link_in.code_err = rng_percent(StreamDriver, 10);
+      link_in.data = {4'h0, 12'(rng(StreamDriver))};
+    end
+  endtask
+
+  task automatic next_cycle();
+    if (at_edge) at_edge = 1'b0;
+    else @(negedge clk);
+  endtask
+
+  task automatic idle_cycles(int unsigned count);
+    repeat (count) begin
+      next_cycle();
+      drive_idle();
+    end
+  endtask
+
+  // ITEMS
+  initial begin
+    item_t item;
+    link_in    = '0;
+    reset_req  = 1'b0;
+    item_index = 0;
+    at_edge    = 1'b0;
+    ev_release = MaxEvents;
+    @(posedge rst_n);
+    ev_release = cfg_initial_release;
+    // words before the input is enabled must be ignored
+    while (!in_enable) begin
+      @(negedge clk);
+      link_in.valid = 1'b1;
+      link_in.ctrl = rng_percent(StreamDriver, 30);
+      link_in.code_err = 1'b0;
+      link_in.data = {4'(rng_range(StreamDriver, 0, 2)), 12'(rng(StreamDriver))};
+    end
+    link_in = '0;
+    forever begin
+      if (item_index >= items.size()) begin
+        next_cycle();
+        link_in = '0;
+      end else begin
+        item = items[item_index];
+        case (item.kind)
+          ItemWord: begin
+            if (!item.no_gap && rng_percent(StreamDriver, cfg_gap_percent)) begin
+              idle_cycles(rng_range(StreamDriver, 1, cfg_gap_max));
+            end
+            next_cycle();
+            link_in.valid = 1'b1;
+            link_in.ctrl = item.ctrl;
+            link_in.code_err = item.code_err;
+            link_in.data = item.data;
+            model_word(item.ctrl, item.code_err, item.data);
+          end
+          ItemQuiet: begin
+            next_cycle();
+            link_in = '0;
+            if (item.arg > 1) idle_cycles(item.arg - 1);
+          end
+          ItemTimeout, ItemReject, ItemTimeoutBelow: begin
+            idle_cycles(4);
+            next_cycle();
+            drive_idle();
+            if (item.kind == ItemTimeout) ev_timed_out[item.arg] = 1'b1;
+            else if (item.kind == ItemReject) ev_rejected[item.arg] = 1'b1;
+            else for (int unsigned index = 0; index < item.arg; index++) ev_timed_out[index] = 1'b1;
+            model_settle();
+            idle_cycles(4);
+          end
+          ItemReset: begin
+            idle_cycles(4);
+            next_cycle();
+            link_in   = '0;
+            reset_req = 1'b1;
+            model_link_reset();
+            next_cycle();
+            reset_req = 1'b0;
+          end
+          ItemWaitQueued: begin
+            while (ev_queued <= item.arg) idle_cycles(1);
+          end
+          ItemWaitResetDone: begin
+            // Stop at the first falling edge with reset_active low and send the next
+            // word in that same cycle.
+            do begin
+              next_cycle();
+              link_in = '0;
+            end while (reset_active);
+            at_edge = 1'b1;
+          end
+          ItemRelease: begin
+            ev_release = item.arg;
+          end
+          default: ;
+        endcase
+        item_index++;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,908 @@
+// Unit testbench of tev_link_rx with a reference model of the link rules.
+module tb_link_rx;
+
+  import tev_pkg::*;
+  import tb_link_rx_pkg::*;
+
+  localparam int unsigned LevelWidth = $clog2(TevCfgDefault.LineFifoDepth + 1);
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic in_enable;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DEVICE UNDER TEST
+  sec_len_t                     cap;
+  bc_cnt_t                      bc_offset;
+  bc_cnt_t                      orbit_len;
+  logic                         reset_req;
+  logic                         reset_active;
+  link_in_t                     link_in;
+  link_exp_t                    exp;
+  logic                         adv;
+  logic                         page_req;
+  logic                         page_grant;
+  page_t                        grant_page;
+  logic                         next_wr_valid;
+  next_wr_t                     next_wr;
+  logic                         next_wr_ready;
+  logic                         mem_wr_valid;
+  mem_wr_req_t                  mem_wr;
+  logic                         mem_wr_ready;
+  logic        [LevelWidth-1:0] fifo_level;
+  logic                         close_valid;
+  sec_close_t                   close;
+  logic                         close_ready;
+  link_ev_t                     events;
+
+  tev_link_rx u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_enable    (in_enable),
+      .cap          (cap),
+      .bc_offset    (bc_offset),
+      .orbit_len    (orbit_len),
+      .reset_req    (reset_req),
+      .reset_active (reset_active),
+      .link_in      (link_in),
+      .exp          (exp),
+      .adv          (adv),
+      .page_req     (page_req),
+      .page_grant   (page_grant),
+      .grant_page   (grant_page),
+      .next_wr_valid(next_wr_valid),
+      .next_wr      (next_wr),
+      .next_wr_ready(next_wr_ready),
+      .mem_wr_valid (mem_wr_valid),
+      .mem_wr       (mem_wr),
+      .mem_wr_ready (mem_wr_ready),
+      .fifo_level   (fifo_level),
+      .close_valid  (close_valid),
+      .close        (close),
+      .close_ready  (close_ready),
+      .events       (events)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  logic        driver_done;
+  int unsigned spare_pages;
+  int unsigned used_pages;
+  int unsigned closes_checked;
+
+  tb_link_driver u_driver (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_enable   (in_enable),
+      .reset_active(reset_active),
+      .link_in     (link_in),
+      .reset_req   (reset_req),
+      .done        (driver_done)
+  );
+
+  tb_link_exp u_exp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .adv        (adv),
+      .exp        (exp),
+      .close_taken(close_valid && close_ready),
+      .close_slot (close.slot)
+  );
+
+  tb_link_mem u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .page_req     (page_req),
+      .page_grant   (page_grant),
+      .grant_page   (grant_page),
+      .next_wr_valid(next_wr_valid),
+      .next_wr      (next_wr),
+      .next_wr_ready(next_wr_ready),
+      .mem_wr_valid (mem_wr_valid),
+      .mem_wr       (mem_wr),
+      .mem_wr_ready (mem_wr_ready),
+      .spare_pages  (spare_pages),
+      .used_pages   (used_pages)
+  );
+
+  tb_link_desc u_desc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .close_valid   (close_valid),
+      .close         (close),
+      .close_ready   (close_ready),
+      .closes_checked(closes_checked)
+  );
+
+  // MONITORS
+  int unsigned dut_events                                       [        8];
+  int unsigned cycle;
+  int unsigned adv_count;
+  int unsigned adv_cycle                                        [MaxEvents];
+  int unsigned outstanding;  // closes decided and not yet taken
+  int unsigned max_outstanding;
+  int unsigned max_fifo_level;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle = 0;
+      adv_count = 0;
+      outstanding = 0;
+      max_outstanding = 0;
+      max_fifo_level = 0;
+      for (int index = 0; index < 8; index++) dut_events[index] = 0;
+    end else begin
+      cycle++;
+      for (int index = 0; index < 8; index++) if (events[index]) dut_events[index]++;
+      if (adv) begin
+        adv_cycle[adv_count] = cycle;
+        adv_count++;
+      end
+      outstanding = outstanding + 32'(adv) - 32'(close_valid && close_ready);
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (32'(fifo_level) > max_fifo_level) max_fifo_level = 32'(fifo_level);
+    end
+  end
+
+  // TEST ITEMS
+  function automatic void push_item(item_kind_e kind, int unsigned arg);
+    item_t item;
+    item = '{kind: kind, ctrl: 1'b0, code_err: 1'b0, data: '0, arg: arg, no_gap: 1'b0};
+    items.push_back(item);
+  endfunction
+
+  function automatic void push_word(bit ctrl, bit code_err, logic [15:0] data, bit no_gap);
+    item_t item;
+    item = '{
+        kind: ItemWord,
+        ctrl: ctrl,
+        code_err: code_err,
+        data: data,
+        arg: 0,
+        no_gap: no_gap
+    };
+    items.push_back(item);
+  endfunction
+
+  function automatic void push_data(logic [15:0] data);
+    push_word(1'b0, 1'b0, data, 1'b0);
+  endfunction
+
+  function automatic void push_control(logic [3:0] kind, logic [11:0] low);
+    push_word(1'b1, 1'b0, {kind, low}, 1'b0);
+  endfunction
+
+  function automatic void push_header_words(logic [23:0] evt, logic [15:0] bc_word);
+    push_control(CTRL_HEADER, {4'h0, evt[23:16]});
+    push_data(evt[15:0]);
+    push_data(bc_word);
+  endfunction
+
+  function automatic void push_header(int unsigned index);
+    push_header_words(ev_evt[index], {4'h0, aligned_bc(ev_bc[index])});
+  endfunction
+
+  function automatic void push_payload(int unsigned count, int unsigned error_percent);
+    for (int unsigned word = 0; word < count; word++) begin
+      push_word(1'b0, rng_percent(StreamTest, error_percent), 16'(rng(StreamTest)), 1'b0);
+    end
+  endfunction
+
+  // Any control word of kind END is an end marker.
+  function automatic void push_end_word();
+    push_control(CTRL_END, rng_percent(StreamTest, 70) ? 12'h000 : 12'(rng(StreamTest)));
+  endfunction
+
+  function automatic void push_end();
+    push_end_word();
+    push_end_word();
+  endfunction
+
+  function automatic void push_section(int unsigned index, int unsigned count);
+    push_item(ItemWaitQueued, index);
+    push_header(index);
+    push_payload(count, 0);
+    push_end();
+  endfunction
+
+  // Unused event counter, well away from every defined event.
+  function automatic logic [23:0] stray_evt();
+    return ev_evt[0] + 24'h40_0000 + 24'(rng(StreamTest) % 1000);
+  endfunction
+
+  function automatic void define_events(int unsigned count, int unsigned disabled_percent);
+    logic [23:0] evt;
+    evt = 24'(rng(StreamTest));
+    for (int unsigned index = 0; index < count; index++) begin
+      void'(define_event(
+          evt + 24'(ev_total),
+          12'(rng(
+              StreamTest
+          ) % cfg_orbit_len),
+          !rng_percent(
+              StreamTest, disabled_percent)
+      ));
+    end
+  endfunction
+
+  // TESTS
+  string       test_name;
+  string       report_name;  // name in the final line, as listed in tests.list
+  int unsigned watchdog_limit;
+  bit          check_back_to_back;  // dead link: overdue events close in consecutive cycles
+  int unsigned back_to_back_first;
+  int unsigned back_to_back_count;
+
+  task automatic build_basic();
+    define_events(24, 0);
+    for (int unsigned index = 0; index < 24; index++) begin
+      push_section(index, rng_range(StreamTest, 0, 300));
+    end
+  endtask
+
+  task automatic build_odd();
+    int unsigned lengths[] = '{
+        1,
+        2,
+        3,
+        5,
+        6,
+        7,
+        9,
+        10,
+        11,
+        13,
+        15,
+        17,
+        127,
+        129,
+        130,
+        131,
+        255,
+        257
+    };
+    define_events(lengths.size(), 0);
+    foreach (lengths[index]) push_section(index, lengths[index]);
+  endtask
+
+  task automatic build_zero();
+    define_events(20, 0);
+    for (int unsigned index = 0; index < 20; index++) begin
+      push_section(index, (index % 5 == 4) ? 1 : 0);
+    end
+  endtask
+
+  task automatic build_idle();
+    cfg_gap_percent = 90;
+    cfg_gap_max = 5;
+    cfg_idle_word_percent = 100;
+    define_events(20, 0);
+    for (int unsigned index = 0; index < 20; index++) begin
+      push_section(index, rng_range(StreamTest, 0, 40));
+    end
+  endtask
+
+  task automatic build_lost_end();
+    cfg_cap = 40;
+    define_events(12, 0);
+    // open section, END pair lost
+    push_item(ItemWaitQueued, 1);
+    push_header(0);
+    push_payload(20, 0);
+    push_section(1, 7);
+    // single END lost
+    push_item(ItemWaitQueued, 3);
+    push_header(2);
+    push_payload(9, 0);
+    push_end_word();
+    push_section(3, 3);
+    // while truncating
+    push_item(ItemWaitQueued, 5);
+    push_header(4);
+    push_payload(50, 0);
+    push_section(5, 40);
+    // while rejected
+    push_item(ItemWaitQueued, 7);
+    push_header(6);
+    push_payload(10, 0);
+    push_item(ItemReject, 6);
+    push_payload(10, 0);
+    push_section(7, 12);
+    // while stray, with and without one END
+    push_header_words(stray_evt(), 16'h0123);
+    push_payload(15, 0);
+    push_section(8, 5);
+    push_header_words(stray_evt(), 16'h0456);
+    push_payload(4, 0);
+    push_end_word();
+    push_section(9, 6);
+    // between the END words of a truncated section
+    push_item(ItemWaitQueued, 11);
+    push_header(10);
+    push_payload(45, 0);
+    push_end_word();
+    push_section(11, 0);
+  endtask
+
+  task automatic build_bc_wrap(bit short_orbit);
+    logic [11:0] bunches[$];
+    if (short_orbit) begin
+      cfg_orbit_len = 100;
+      cfg_bc_offset = 99;
+      bunches = '{0, 1, 2, 50, 98, 99};
+    end else begin
+      cfg_orbit_len = 3564;
+      cfg_bc_offset = 3000;
+      bunches = '{563, 564, 565, 1000, 3563, 0, 12};
+    end
+    foreach (bunches[index]) void'(define_event(24'hFF_FFF0 + 24'(index), bunches[index], 1'b1));
+    foreach (bunches[index]) begin
+      if (index % 3 == 2) begin
+        // unreduced sum: a bunch mismatch, data stored
+        push_item(ItemWaitQueued, index);
+        push_header_words(ev_evt[index], 16'(bunches[index] + cfg_bc_offset));
+        push_payload(9, 0);
+        push_end();
+      end else begin
+        push_section(index, 9);
+      end
+    end
+  endtask
+
+  task automatic build_ahead();
+    define_events(10, 0);
+    push_section(0, 10);
+    // header of event 1 lost: event 2 is one ahead
+    push_item(ItemWaitQueued, 2);
+    push_section(2, 12);
+    // corrupted header: event counter of 4 with the bunch counter of 3 is stray
+    push_item(ItemWaitQueued, 4);
+    push_header_words(ev_evt[4], {4'h0, aligned_bc(ev_bc[3])});
+    push_payload(8, 0);
+    push_end();
+    push_section(3, 5);
+    push_section(4, 6);
+    // two ahead is stray; the skipped events end by their deadline
+    push_item(ItemWaitQueued, 7);
+    push_section(7, 4);
+    push_item(ItemTimeout, 5);
+    push_item(ItemTimeout, 6);
+    push_item(ItemTimeout, 7);
+    push_section(8, 3);
+    push_section(9, 0);
+  endtask
+
+  task automatic build_stray();
+    cfg_initial_release = 0;
+    define_events(8, 0);
+    // no expected event at all
+    push_header_words(ev_evt[0], {4'h0, aligned_bc(ev_bc[0])});
+    push_payload(5, 0);
+    push_end();
+    push_payload(3, 0);
+    push_item(ItemRelease, MaxEvents);
+    push_section(0, 4);
+    // unknown event counter, with and without the END pair
+    push_header_words(stray_evt(), 16'h0001);
+    push_payload(7, 0);
+    push_end();
+    push_header_words(stray_evt(), 16'h0002);
+    push_payload(7, 0);
+    push_section(1, 9);
+    // data and END words between sections
+    push_payload(6, 0);
+    push_end();
+    push_section(2, 2);
+    // reserved header bits set
+    push_item(ItemWaitQueued, 3);
+    push_control(CTRL_HEADER, {4'h5, ev_evt[3][23:16]});
+    push_data(ev_evt[3][15:0]);
+    push_data({4'h0, aligned_bc(ev_bc[3])});
+    push_payload(3, 0);
+    push_end();
+    // header interrupted by END, by an unexpected control word and by a HEADER
+    push_control(CTRL_HEADER, {4'h0, ev_evt[3][23:16]});
+    push_end_word();
+    push_control(CTRL_HEADER, {4'h0, ev_evt[3][23:16]});
+    push_data(ev_evt[3][15:0]);
+    push_control(4'h7, 12'h123);
+    push_control(CTRL_HEADER, {4'h0, ev_evt[3][23:16]});
+    push_data(ev_evt[3][15:0]);
+    push_section(3, 11);
+    // a late header of an event already closed
+    push_header(2);
+    push_payload(4, 0);
+    push_end();
+    for (int unsigned index = 4; index < 8; index++) push_section(index, index);
+  endtask
+
+  task automatic build_code_err();
+    define_events(8, 0);
+    for (int unsigned index = 0; index < 6; index++) begin
+      push_item(ItemWaitQueued, index);
+      push_header(index);
+      push_payload(rng_range(StreamTest, 1, 30), 25);
+      push_end();
+    end
+    // code errors on header, END and stray words are not counted
+    push_item(ItemWaitQueued, 6);
+    push_word(1'b1, 1'b1, {CTRL_HEADER, 4'h0, ev_evt[6][23:16]}, 1'b0);
+    push_word(1'b0, 1'b1, ev_evt[6][15:0], 1'b0);
+    push_word(1'b0, 1'b1, {4'h0, aligned_bc(ev_bc[6])}, 1'b0);
+    push_payload(5, 0);
+    push_word(1'b1, 1'b1, EndWord, 1'b0);
+    push_word(1'b1, 1'b1, EndWord, 1'b0);
+    push_word(1'b0, 1'b1, 16'hBAD0, 1'b0);
+    push_section(7, 3);
+  endtask
+
+  task automatic build_unexp_ctrl();
+    define_events(8, 0);
+    // inside the payload
+    push_item(ItemWaitQueued, 0);
+    push_header(0);
+    push_payload(5, 0);
+    push_control(4'h3, 12'h000);
+    push_payload(5, 0);
+    push_control(4'hF, 12'hFFF);
+    push_end();
+    // between the END words
+    push_item(ItemWaitQueued, 1);
+    push_header(1);
+    push_payload(6, 0);
+    push_end_word();
+    push_data(16'h1234);
+    push_control(4'h9, 12'h001);
+    push_end_word();
+    // a data word between the END words
+    push_item(ItemWaitQueued, 2);
+    push_header(2);
+    push_payload(3, 0);
+    push_end_word();
+    push_data(16'h5678);
+    push_end_word();
+    // unexpected words between sections
+    push_control(4'h4, 12'h000);
+    push_section(3, 8);
+    for (int unsigned index = 4; index < 8; index++) begin
+      push_item(ItemWaitQueued, index);
+      push_header(index);
+      for (int unsigned word = 0; word < 12; word++) begin
+        if (rng_percent(StreamTest, 20)) push_control(4'(rng_range(StreamTest, 3, 15)), 12'h0);
+        else push_data(16'(rng(StreamTest)));
+      end
+      push_end();
+    end
+  endtask
+
+  task automatic build_cap();
+    int unsigned lengths[] = '{129, 130, 131, 256, 128, 0, 1, 129, 130, 140};
+    cfg_cap = 130;
+    define_events(lengths.size(), 0);
+    foreach (lengths[index]) push_section(index, lengths[index]);
+  endtask
+
+  task automatic build_timeout();
+    cfg_cap = 100;
+    define_events(10, 0);
+    // deadline inside a section, late data after it
+    push_item(ItemWaitQueued, 0);
+    push_header(0);
+    push_payload(30, 0);
+    push_item(ItemTimeout, 0);
+    push_payload(20, 0);
+    push_end();
+    // deadline before the header, its late section is stray
+    push_item(ItemWaitQueued, 1);
+    push_item(ItemTimeout, 1);
+    push_section(1, 10);
+    push_section(2, 10);
+    // deadline while truncating
+    push_item(ItemWaitQueued, 3);
+    push_header(3);
+    push_payload(120, 0);
+    push_item(ItemTimeout, 3);
+    push_payload(5, 0);
+    push_end();
+    // deadline while rejected
+    push_item(ItemWaitQueued, 4);
+    push_header(4);
+    push_payload(10, 0);
+    push_item(ItemReject, 4);
+    push_payload(5, 0);
+    push_item(ItemTimeout, 4);
+    push_end();
+    // deadline between the END words
+    push_item(ItemWaitQueued, 5);
+    push_header(5);
+    push_payload(7, 0);
+    push_end_word();
+    push_item(ItemTimeout, 5);
+    push_end_word();
+    push_section(6, 12);
+    push_section(7, 0);
+    // ahead by one into an overdue event: its section closes at once, and the word
+    // right after the header is already discarded
+    push_item(ItemWaitQueued, 9);
+    push_item(ItemTimeout, 9);
+    push_header(9);
+    push_word(1'b0, 1'b0, 16'hCAFE, 1'b1);
+    push_payload(2, 0);
+    push_end();
+  endtask
+
+  task automatic build_dead_link();
+    define_events(16, 0);
+    push_item(ItemWaitQueued, 7);
+    push_item(ItemQuiet, 20);
+    push_item(ItemTimeoutBelow, 8);
+    push_item(ItemQuiet, 20);
+    for (int unsigned index = 8; index < 16; index++) push_section(index, index * 3);
+    check_back_to_back = 1'b1;
+    back_to_back_first = 0;
+    back_to_back_count = 8;
+  endtask
+
+  task automatic build_reject();
+    define_events(8, 0);
+    // while open, what is stored stays
+    push_item(ItemWaitQueued, 0);
+    push_header(0);
+    push_payload(20, 0);
+    push_item(ItemReject, 0);
+    push_payload(20, 0);
+    push_end();
+    // before the header: header still recognised, nothing stored, no stray words
+    push_item(ItemWaitQueued, 1);
+    push_item(ItemReject, 1);
+    push_section(1, 30);
+    // between the END words
+    push_item(ItemWaitQueued, 2);
+    push_header(2);
+    push_payload(9, 0);
+    push_end_word();
+    push_item(ItemReject, 2);
+    push_end_word();
+    // with a bunch mismatch
+    push_item(ItemWaitQueued, 3);
+    push_item(ItemReject, 3);
+    push_header_words(ev_evt[3], {4'h0, aligned_bc(ev_bc[3]) ^ 12'h001});
+    push_payload(4, 0);
+    push_end();
+    for (int unsigned index = 4; index < 8; index++) push_section(index, 5);
+  endtask
+
+  task automatic build_disabled();
+    bit pattern[] = '{1, 0, 1, 0, 0, 0, 1, 1, 0, 1, 1, 0, 1, 1, 1, 0, 0, 0, 1};
+    logic [23:0] evt;
+    evt = 24'h12_3400;
+    foreach (pattern[index]) begin
+      void'(define_event(evt + 24'(index), 12'(rng(StreamTest) % cfg_orbit_len), pattern[index]));
+    end
+    push_section(0, 5);
+    // three events outside the mask, next section back to back
+    push_item(ItemWaitQueued, 6);
+    push_header(2);
+    push_payload(6, 0);
+    push_end_word();
+    push_word(1'b1, 1'b0, EndWord, 1'b1);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[6][23:16]}, 1'b1);
+    push_word(1'b0, 1'b0, ev_evt[6][15:0], 1'b1);
+    push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[6])}, 1'b1);
+    push_payload(7, 0);
+    push_end();
+    push_item(ItemQuiet, 30);
+    push_item(ItemWaitQueued, 9);
+    push_header(7);
+    push_payload(3, 0);
+    push_end_word();
+    push_word(1'b1, 1'b0, EndWord, 1'b1);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[9][23:16]}, 1'b1);
+    push_word(1'b0, 1'b0, ev_evt[9][15:0], 1'b1);
+    push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[9])}, 1'b1);
+    push_payload(4, 0);
+    push_end();
+    // header of an event outside the mask is stray
+    push_header(8);
+    push_payload(4, 0);
+    push_end();
+    // ahead by one into an event outside the mask; the gap after the header keeps the
+    // stray count of its header apart from that of its first word
+    push_item(ItemWaitQueued, 11);
+    push_header(11);
+    push_item(ItemQuiet, 2);
+    push_payload(4, 0);
+    push_end();
+    push_section(12, 3);
+    push_section(13, 2);
+    // header of the third of three events outside the mask, back to back: it is
+    // checked in the cycle that event closes, and is stray
+    push_item(ItemWaitQueued, 18);
+    push_header(14);
+    push_payload(2, 0);
+    push_end_word();
+    push_word(1'b1, 1'b0, EndWord, 1'b1);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[17][23:16]}, 1'b1);
+    push_word(1'b0, 1'b0, ev_evt[17][15:0], 1'b1);
+    push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[17])}, 1'b1);
+    push_item(ItemQuiet, 2);
+    push_payload(3, 0);
+    push_end();
+    push_section(18, 4);
+  endtask
+
+  task automatic build_link_reset();
+    cfg_cap = 60;
+    cfg_mem_ready_percent = 30;
+    define_events(10, 0);
+    // reset inside a section, a HEADER in the first cycle after
+    push_item(ItemWaitQueued, 1);
+    push_header(0);
+    push_payload(50, 0);
+    push_item(ItemReset, 0);
+    push_item(ItemWaitResetDone, 0);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[1][23:16]}, 1'b1);
+    push_data(ev_evt[1][15:0]);
+    push_data({4'h0, aligned_bc(ev_bc[1])});
+    push_payload(6, 0);
+    push_end();
+    // reset inside a header
+    push_item(ItemWaitQueued, 2);
+    push_control(CTRL_HEADER, {4'h0, ev_evt[2][23:16]});
+    push_data(ev_evt[2][15:0]);
+    push_item(ItemReset, 0);
+    push_item(ItemWaitResetDone, 0);
+    push_section(2, 9);
+    // reset between sections
+    push_item(ItemReset, 0);
+    push_item(ItemWaitResetDone, 0);
+    push_section(3, 4);
+    // reset while truncating and between the END words
+    push_item(ItemWaitQueued, 4);
+    push_header(4);
+    push_payload(70, 0);
+    push_item(ItemReset, 0);
+    push_item(ItemWaitResetDone, 0);
+    push_item(ItemWaitQueued, 5);
+    push_header(5);
+    push_payload(13, 0);
+    push_end_word();
+    push_item(ItemReset, 0);
+    push_item(ItemWaitResetDone, 0);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[6][23:16]}, 1'b1);
+    push_data(ev_evt[6][15:0]);
+    push_data({4'h0, aligned_bc(ev_bc[6])});
+    push_payload(2, 0);
+    push_end();
+    for (int unsigned index = 7; index < 10; index++) push_section(index, 33);
+  endtask
+
+  task automatic build_back_to_back();
+    cfg_gap_percent = 0;
+    cfg_mem_ready_percent = 60;
+    cfg_mem_stall_max = 12;
+    cfg_desc_ready_percent = 8;
+    cfg_grant_delay_max = 11;
+    cfg_next_ready_percent = 50;
+    define_events(400, 0);
+    for (int unsigned index = 0; index < 400; index++) begin
+      push_section(index, rng_range(StreamTest, 0, 4));
+    end
+  endtask
+
+  // Full-rate sections against write stalls of up to 16 cycles, about what the line
+  // FIFO and the assembly register cover.
+  task automatic build_mem_stall();
+    cfg_cap = 2048;
+    cfg_gap_percent = 0;
+    cfg_mem_ready_percent = 50;
+    cfg_mem_stall_max = 16;
+    define_events(12, 0);
+    for (int unsigned index = 0; index < 12; index++) begin
+      push_section(index, rng_range(StreamTest, 100, 900));
+    end
+  endtask
+
+  task automatic build_page_cross();
+    int unsigned lengths[$];
+    cfg_cap = 2048;
+    cfg_gap_percent = 0;
+    cfg_next_ready_percent = 40;
+    for (int unsigned pages = 0; pages < 16; pages++) begin
+      for (int unsigned extra = 1; extra <= 4; extra++) lengths.push_back(pages * 128 + extra);
+    end
+    lengths.push_back(128);
+    lengths.push_back(256);
+    lengths.push_back(2048);
+    lengths.push_back(2049);
+    define_events(lengths.size(), 0);
+    foreach (lengths[index]) push_section(index, lengths[index]);
+  endtask
+
+  // Random mix of every error the model covers, on events of random size.
+  task automatic build_random();
+    cfg_cap = 200;
+    define_events(120, 10);
+    for (int unsigned index = 0; index < 120; index++) begin
+      int unsigned choice;
+      choice = rng_range(StreamTest, 0, 99);
+      if (!ev_enabled[index]) begin
+        if (choice < 50) continue;
+        push_item(ItemWaitQueued, index);
+        push_header(index);
+        push_payload(rng_range(StreamTest, 0, 20), 0);
+        push_end();
+        continue;
+      end
+      push_item(ItemWaitQueued, index);
+      if (choice < 5) begin
+        push_item(ItemTimeout, index);
+        continue;
+      end
+      if (choice < 10) push_item(ItemReject, index);
+      if (choice < 15) begin
+        push_header_words(stray_evt(), 16'(rng(StreamTest)));
+        push_payload(rng_range(StreamTest, 0, 10), 0);
+        if (rng_percent(StreamTest, 50)) push_end();
+      end
+      push_header(index);
+      for (int unsigned word = rng_range(StreamTest, 0, 260); word > 0; word--) begin
+        if (rng_percent(StreamTest, 2)) push_control(4'(rng_range(StreamTest, 3, 15)), 12'h0);
+        else push_word(1'b0, rng_percent(StreamTest, 3), 16'(rng(StreamTest)), 1'b0);
+        if (word == 5 && choice >= 15 && choice < 20) push_item(ItemReject, index);
+      end
+      if (choice >= 20 && choice < 30) begin
+        if (rng_percent(StreamTest, 50)) push_end_word();
+      end else if (choice >= 30 && choice < 35) begin
+        push_item(ItemTimeout, index);
+        push_payload(3, 0);
+        push_end();
+      end else begin
+        push_end();
+      end
+    end
+    // the last event closes by its deadline if its END pair was dropped
+    push_item(ItemQuiet, 10);
+    push_item(ItemTimeoutBelow, 120);
+  endtask
+
+  // RUN
+  task automatic final_report();
+    if (fail_count == 0) begin
+      $display("PASS %s", report_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", report_name, first_failure);
+      $fatal(1, "%0d errors", fail_count);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
+    if (!$value$plusargs("TEST_NAME=%s", report_name)) report_name = {"link_rx_", test_name};
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    rng_seed(seed);
+    fail_count             = 0;
+    cfg_cap                = 1024;
+    cfg_orbit_len          = 3564;
+    cfg_bc_offset          = rng(StreamTest) % 3564;
+    cfg_gap_percent        = 30;
+    cfg_gap_max            = 3;
+    cfg_idle_word_percent  = 50;
+    cfg_mem_ready_percent  = 70;
+    cfg_mem_stall_max      = 8;
+    cfg_next_ready_percent = 60;
+    cfg_desc_ready_percent = 50;
+    cfg_grant_delay_max    = 6;
+    cfg_initial_release    = MaxEvents;
+    ev_total               = 0;
+    watchdog_limit         = 200_000;
+    check_back_to_back     = 1'b0;
+    model_reset_state();
+    items.delete();
+
+    case (test_name)
+      "basic": build_basic();
+      "odd": build_odd();
+      "zero": build_zero();
+      "idle": build_idle();
+      "lost_end": build_lost_end();
+      "bc_wrap": build_bc_wrap(1'b0);
+      "bc_wrap_short": build_bc_wrap(1'b1);
+      "ahead": build_ahead();
+      "stray": build_stray();
+      "code_err": build_code_err();
+      "unexp_ctrl": build_unexp_ctrl();
+      "cap": build_cap();
+      "timeout": build_timeout();
+      "dead_link": build_dead_link();
+      "reject": build_reject();
+      "disabled": build_disabled();
+      "link_reset": build_link_reset();
+      "back_to_back": build_back_to_back();
+      "mem_stall": build_mem_stall();
+      "page_cross": build_page_cross();
+      "random": build_random();
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+        final_report();
+      end
+    endcase
+
+    cap       = sec_len_t'(cfg_cap);
+    bc_offset = bc_cnt_t'(cfg_bc_offset);
+    orbit_len = bc_cnt_t'(cfg_orbit_len);
+    in_enable = 1'b0;
+    rst_n     = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (30) @(negedge clk);
+    in_enable = 1'b1;
+
+    fork
+      begin
+        wait (driver_done && closes_checked >= ev_total && adv_count >= ev_total);
+      end
+      begin
+        repeat (watchdog_limit) @(posedge clk);
+        fail($sformatf(
+             "watchdog: %0d of %0d items, %0d advances, %0d closes checked of %0d",
+             u_driver.item_index,
+             items.size(),
+             adv_count,
+             closes_checked,
+             expected_close.size()
+             ));
+      end
+    join_any
+    disable fork;
+    repeat (60) @(negedge clk);
+
+    // final checks
+    if (closes_checked != ev_total || expected_close.size() != ev_total)
+      fail($sformatf(
+           "%0d closes taken, %0d predicted, %0d events",
+           closes_checked,
+           expected_close.size(),
+           ev_total
+           ));
+    if (adv_count != ev_total) fail($sformatf("%0d advances for %0d events", adv_count, ev_total));
+    for (int index = 0; index < 8; index++) begin
+      if (dut_events[index] != model_events[index])
+        fail($sformatf(
+             "event counter %0d: %0d pulses, expected %0d",
+             index,
+             dut_events[index],
+             model_events[index]
+             ));
+    end
+    if (spare_pages != TevCfgDefault.SparePages || page_req)
+      fail($sformatf("link holds %0d spare pages at the end", spare_pages));
+    if (used_pages != 0) fail($sformatf("%0d pages written and not closed", used_pages));
+    if (close_valid || mem_wr_valid || next_wr_valid || fifo_level != 0 || reset_active)
+      fail("link not idle at the end");
+    if (check_back_to_back) begin
+      for (
+          int unsigned index = back_to_back_first + 1;
+          index < back_to_back_first + back_to_back_count;
+          index++
+      ) begin
+        if (adv_cycle[index] != adv_cycle[index-1] + 1)
+          fail($sformatf(
+               "overdue event %0d closed %0d cycles after the previous one",
+               index,
+               adv_cycle[index] - adv_cycle[index-1]
+               ));
+      end
+    end
+    $display("%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d",
+             test_name, ev_total, cycle, max_outstanding, max_fifo_level);
+    final_report();
+  end
+
+endmodule

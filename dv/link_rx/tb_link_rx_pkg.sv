@@ -1,0 +1,385 @@
+// Shared state, random numbers and the reference model of the link receiver testbench.
+package tb_link_rx_pkg;
+
+  localparam int unsigned MaxEvents = 4096;
+  localparam int unsigned NumPages = 512;
+  localparam int unsigned PageLines = 32;
+  localparam int unsigned WordsPerPage = 128;
+  localparam int unsigned NumSlots = 8;
+  localparam int unsigned NumStreams = 4;
+
+  // RANDOM STREAMS (xorshift32, one per bus-functional model)
+  localparam int unsigned StreamDriver = 0;
+  localparam int unsigned StreamMem = 1;
+  localparam int unsigned StreamDesc = 2;
+  localparam int unsigned StreamTest = 3;
+
+  int unsigned rng_state[NumStreams];
+
+  function automatic void rng_seed(int unsigned seed);
+    for (int unsigned stream = 0; stream < NumStreams; stream++) begin
+      rng_state[stream] = (seed + 1) * 32'h9E37_79B9 + stream * 32'h85EB_CA6B;
+      if (rng_state[stream] == 0) rng_state[stream] = 1;
+    end
+  endfunction
+
+  function automatic int unsigned rng(int unsigned stream);
+    int unsigned x;
+    x = rng_state[stream];
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    rng_state[stream] = x;
+    return x;
+  endfunction
+
+  function automatic int unsigned rng_range(int unsigned stream, int unsigned low,
+                                            int unsigned high);
+    return low + rng(stream) % (high - low + 1);
+  endfunction
+
+  function automatic bit rng_percent(int unsigned stream, int unsigned percent);
+    return rng(stream) % 100 < percent;
+  endfunction
+
+  // FAILURES
+  int unsigned fail_count;
+  string first_failure;
+
+  function automatic void fail(string reason);
+    if (fail_count == 0) first_failure = reason;
+    fail_count++;
+    $display("ERROR at %0t: %s", $time, reason);
+  endfunction
+
+  // CONFIGURATION OF THE RUN
+  int unsigned cfg_cap;
+  int unsigned cfg_bc_offset;
+  int unsigned cfg_orbit_len;
+  int unsigned cfg_gap_percent;  // chance of idle cycles before a word
+  int unsigned cfg_gap_max;
+  int unsigned cfg_idle_word_percent;  // idle cycle carries an IDLE control word
+  int unsigned cfg_mem_ready_percent;
+  int unsigned cfg_mem_stall_max;  // longest run of mem_wr_ready low
+  int unsigned cfg_next_ready_percent;
+  int unsigned cfg_desc_ready_percent;
+  int unsigned cfg_grant_delay_max;
+  int unsigned cfg_initial_release;  // events that may enter the exp queue at first
+
+  // EVENT TABLE
+  // Written by the test (definition, timeout and reject flags) and by the exp queue
+  // model (slot at queue entry).
+  int unsigned ev_total;
+  logic [23:0] ev_evt[MaxEvents];
+  logic [11:0] ev_bc[MaxEvents];
+  bit ev_enabled[MaxEvents];
+  bit ev_timed_out[MaxEvents];
+  bit ev_rejected[MaxEvents];
+  int unsigned ev_slot[MaxEvents];
+  // Exp queue model state: events [ev_advanced, ev_queued) are in the queue, and
+  // only events below ev_release may enter it.
+  int unsigned ev_queued;
+  int unsigned ev_advanced;
+  int unsigned ev_release;
+
+  function automatic int unsigned define_event(logic [23:0] evt, logic [11:0] bc, bit enabled);
+    ev_evt[ev_total] = evt;
+    ev_bc[ev_total] = bc;
+    ev_enabled[ev_total] = enabled;
+    ev_timed_out[ev_total] = 1'b0;
+    ev_rejected[ev_total] = 1'b0;
+    ev_total++;
+    return ev_total - 1;
+  endfunction
+
+  function automatic logic [11:0] aligned_bc(logic [11:0] bc);
+    int unsigned sum;
+    sum = 32'(bc) + cfg_bc_offset;
+    if (sum >= cfg_orbit_len) sum -= cfg_orbit_len;
+    return 12'(sum);
+  endfunction
+
+  // REFERENCE CRC (bit-serial, reflected IEEE 802.3)
+  function automatic logic [31:0] ref_crc_byte(logic [31:0] crc, logic [7:0] data);
+    logic [31:0] value;
+    value = crc;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (value[0] ^ data[bit_index]) value = (value >> 1) ^ 32'hEDB8_8320;
+      else value = value >> 1;
+    end
+    return value;
+  endfunction
+
+  // EXPECTED CLOSES
+  // Appended by the reference model, read in order by the descriptor store model.
+  typedef struct {
+    int unsigned event_index;
+    int unsigned slot;
+    int unsigned len;
+    logic [31:0] crc;
+    logic [7:0]  flags;
+    int unsigned claim_return;
+    int unsigned payload_offset;
+  } close_t;
+
+  close_t expected_close[$];
+  logic [15:0] expected_payload[$];
+  int unsigned model_events[8];
+
+  // REFERENCE MODEL
+  typedef enum {
+    MOut,
+    MHeader1,
+    MHeader2,
+    MBody,
+    MEnd2
+  } model_state_e;
+
+  int unsigned ev_advanced_model;  // the model's own queue position
+  model_state_e m_state;
+  bit m_storing;
+  logic [7:0] m_evt_high;
+  bit m_high_ok;
+  logic [15:0] m_evt_low;
+  logic [7:0] m_flags;
+  logic [15:0] m_words[$];
+
+  function automatic void model_reset_state();
+    m_state   = MOut;
+    m_storing = 1'b0;
+    m_flags   = '0;
+    m_words.delete();
+    ev_advanced_model = 0;
+    expected_close.delete();
+    expected_payload.delete();
+    for (int index = 0; index < 8; index++) model_events[index] = 0;
+  endfunction
+
+  function automatic int unsigned pages_of(int unsigned words);
+    return (words + WordsPerPage - 1) / WordsPerPage;
+  endfunction
+
+  // Closes the expected event with the words in m_words and advances.
+  function automatic void model_close(logic [7:0] flags, bit with_data);
+    close_t             entry;
+    logic        [31:0] crc;
+    int unsigned        index;
+    index = ev_advanced_model;
+    entry.event_index = index;
+    entry.slot = ev_slot[index];
+    entry.len = with_data ? m_words.size() : 0;
+    entry.flags = flags;
+    entry.payload_offset = expected_payload.size();
+    crc = 32'hFFFF_FFFF;
+    for (int unsigned word = 0; word < entry.len; word++) begin
+      crc = ref_crc_byte(crc, m_words[word][7:0]);
+      crc = ref_crc_byte(crc, m_words[word][15:8]);
+      expected_payload.push_back(m_words[word]);
+    end
+    for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
+      crc = ref_crc_byte(crc, 8'h00);
+      crc = ref_crc_byte(crc, 8'h20);
+    end
+    entry.crc = ~crc;
+    entry.claim_return = ev_enabled[index] ? pages_of(cfg_cap) - pages_of(entry.len) : 0;
+    expected_close.push_back(entry);
+    if (ev_enabled[index]) model_events[tev_pkg::LINK_EV_SECTION]++;
+    if (flags[tev_pkg::FLAG_TRUNCATED]) model_events[tev_pkg::LINK_EV_TRUNCATED]++;
+    if (flags[tev_pkg::FLAG_TIMEOUT]) model_events[tev_pkg::LINK_EV_TIMEOUT]++;
+    if (flags[tev_pkg::FLAG_MISSING]) model_events[tev_pkg::LINK_EV_MISSING]++;
+    if (flags[tev_pkg::FLAG_NO_END]) model_events[tev_pkg::LINK_EV_NO_END]++;
+    m_words.delete();
+    ev_advanced_model++;
+  endfunction
+
+  function automatic bit model_in_section();
+    return m_state == MBody || m_state == MEnd2;
+  endfunction
+
+  // Applies what needs no input: events outside the mask, deadlines and rejects.
+  function automatic void model_settle();
+    int unsigned index;
+    while (ev_advanced_model < ev_queued) begin
+      index = ev_advanced_model;
+      if (!ev_enabled[index]) begin
+        if (model_in_section()) begin
+          model_events[tev_pkg::LINK_EV_STRAY]++;  // header of an event outside the mask
+          m_state = MOut;
+        end
+        model_close(8'h00, 1'b0);
+      end else if (ev_timed_out[index]) begin
+        if (model_in_section()) begin
+          model_close(m_flags | (8'h1 << tev_pkg::FLAG_TIMEOUT), 1'b1);
+          m_state = MOut;
+        end else begin
+          model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
+        end
+      end else begin
+        if (model_in_section() && ev_rejected[index]) m_storing = 1'b0;
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void model_start_section(bit bc_mismatch);
+    m_state = MBody;
+    m_words.delete();
+    m_flags = '0;
+    m_flags[tev_pkg::FLAG_BC_MISMATCH] = bc_mismatch;
+    m_storing = !ev_rejected[ev_advanced_model];
+    if (bc_mismatch) model_events[tev_pkg::LINK_EV_HDR_BC]++;
+  endfunction
+
+  function automatic void model_header_check(logic [15:0] bc_word);
+    logic        [23:0] evt;
+    int unsigned        index;
+    bit                 bc_ok;
+    bit                 have_expected;
+    bit                 have_next;
+    evt = {m_evt_high, m_evt_low};
+    index = ev_advanced_model;
+    have_expected = index < ev_queued;
+    have_next = index + 1 < ev_queued;
+    if (have_expected && m_high_ok && evt == ev_evt[index]) begin
+      bc_ok = bc_word == {4'h0, aligned_bc(ev_bc[index])};
+      model_start_section(!bc_ok);
+    end else if (have_next && m_high_ok && evt == ev_evt[index+1] && bc_word == {4'h0, aligned_bc(
+            ev_bc[index+1]
+        )}) begin
+      model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
+      model_start_section(1'b0);
+    end else begin
+      model_events[tev_pkg::LINK_EV_STRAY]++;
+      m_state = MOut;
+    end
+  endfunction
+
+  // One non-IDLE link word as it leaves the driver.
+  function automatic void model_word(bit ctrl, bit code_err, logic [15:0] data);
+    logic [3:0] kind;
+    bit is_header;
+    bit is_end;
+    bit is_other;
+    kind = data[15:12];
+    if (ctrl && kind == tev_pkg::CTRL_IDLE) return;
+    model_settle();
+    is_header = ctrl && kind == tev_pkg::CTRL_HEADER;
+    is_end = ctrl && kind == tev_pkg::CTRL_END;
+    is_other = ctrl && !is_header && !is_end;
+    case (m_state)
+      MOut: begin
+        if (is_header) begin
+          m_evt_high = data[7:0];
+          m_high_ok = data[11:8] == 4'h0;
+          m_state = MHeader1;
+        end else begin
+          model_events[tev_pkg::LINK_EV_STRAY]++;
+        end
+      end
+      MHeader1, MHeader2: begin
+        if (is_header) begin
+          model_events[tev_pkg::LINK_EV_STRAY]++;
+          m_evt_high = data[7:0];
+          m_high_ok = data[11:8] == 4'h0;
+          m_state = MHeader1;
+        end else if (ctrl) begin
+          model_events[tev_pkg::LINK_EV_STRAY]++;
+          m_state = MOut;
+        end else if (m_state == MHeader1) begin
+          m_evt_low = data;
+          m_state   = MHeader2;
+        end else begin
+          model_header_check(data);
+          model_settle();
+        end
+      end
+      MBody: begin
+        if (is_header) begin
+          model_close(m_flags | (8'h1 << tev_pkg::FLAG_NO_END), 1'b1);
+          m_evt_high = data[7:0];
+          m_high_ok = data[11:8] == 4'h0;
+          m_state = MHeader1;
+        end else if (is_end) begin
+          m_state = MEnd2;
+        end else if (is_other) begin
+          m_flags[tev_pkg::FLAG_UNEXP_CTRL] = 1'b1;
+        end else if (m_storing) begin
+          if (m_words.size() == cfg_cap) begin
+            m_flags[tev_pkg::FLAG_TRUNCATED] = 1'b1;
+            m_storing = 1'b0;
+          end else begin
+            m_words.push_back(data);
+            if (code_err) begin
+              m_flags[tev_pkg::FLAG_CODE_ERR] = 1'b1;
+              model_events[tev_pkg::LINK_EV_CODE_ERR]++;
+            end
+          end
+        end
+      end
+      MEnd2: begin
+        if (is_header) begin
+          model_close(m_flags | (8'h1 << tev_pkg::FLAG_NO_END), 1'b1);
+          m_evt_high = data[7:0];
+          m_high_ok = data[11:8] == 4'h0;
+          m_state = MHeader1;
+        end else if (is_end) begin
+          model_close(m_flags, 1'b1);
+          m_state = MOut;
+        end else begin
+          m_flags[tev_pkg::FLAG_UNEXP_CTRL] = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Link reset: an open section closes with flag RESET, a header in progress is lost.
+  function automatic void model_link_reset();
+    model_settle();
+    if (model_in_section()) begin
+      model_close(m_flags | (8'h1 << tev_pkg::FLAG_RESET), 1'b1);
+    end
+    m_state = MOut;
+  endfunction
+
+  // TEST ITEMS FOR THE LINK DRIVER
+  typedef enum {
+    ItemWord,
+    ItemQuiet,          // arg idle cycles, nothing else
+    ItemTimeout,        // set the deadline flag of event arg
+    ItemReject,         // set the reject flag of event arg
+    ItemReset,          // link reset pulse
+    ItemWaitQueued,     // wait until event arg is in the exp queue
+    ItemWaitResetDone,  // wait for the end of the link reset, next word in its first cycle
+    ItemRelease,        // events below arg may enter the exp queue
+    ItemTimeoutBelow    // set the deadline flag of every event below arg at once
+  } item_kind_e;
+
+  typedef struct {
+    item_kind_e  kind;
+    bit          ctrl;
+    bit          code_err;
+    logic [15:0] data;
+    int unsigned arg;
+    bit          no_gap;    // sent in the cycle after the previous item
+  } item_t;
+
+  item_t items[$];
+
+  // SHARED MEMORY MODEL STATE (written by the memory model only)
+  typedef enum logic [1:0] {
+    PageFree,
+    PageSpare,
+    PageUsed
+  } page_state_e;
+
+  page_state_e page_state[NumPages];
+  logic [63:0] mem_line[NumPages][PageLines];
+  bit mem_written[NumPages][PageLines];
+  logic [8:0] next_page[NumPages];
+  bit next_written[NumPages];
+
+  // Pages handed back by the descriptor store model after a section is checked.
+  int unsigned release_list[$];
+
+endpackage
