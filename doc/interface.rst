@@ -604,7 +604,7 @@ claims of events in flight were computed from them.
      - L1_WINDOW
      - locked
      - 0x0190_0000
-     - [15:0] MIN, [31:16] MAX, bunches after L0 (0 to 400)
+     - [15:0] MIN, [31:16] MAX, bunches after L0
    * - 0x020
      - L1_TIMEOUT
      - locked
@@ -614,7 +614,7 @@ claims of events in flight were computed from them.
      - L2_WINDOW
      - locked
      - 0x0640_0000
-     - [15:0] MIN, [31:16] MAX, bunches after L0 (0 to 1600)
+     - [15:0] MIN, [31:16] MAX, bunches after L0
    * - 0x028
      - L2_TIMEOUT
      - locked
@@ -726,7 +726,7 @@ claims of events in flight were computed from them.
      - LINK_CAP[n]
      - locked
      - 1024
-     - [11:0] cap of link n in 16-bit words, 1 to 2048 (other values refused)
+     - cap of link n in 16-bit words; a written value outside 1 to 2048 is refused
    * - 0x240 + 4n
      - BC_OFFSET[n]
      - locked
@@ -739,9 +739,15 @@ claims of events in flight were computed from them.
      - link n counter k, 16 bits, saturating: 0 sections, 1 truncated, 2 timeout,
        3 missing, 4 no END, 5 header bunch mismatch, 6 stray words, 7 code-error words
 
+Reads of write-only registers return zero without an error. The command bits of
+``CMD`` and ``LINK_RESET`` act in the cycle after the access phase of their write.
+``IRQ_STATUS.HALT`` is set when the run halts, and ``BUILDER_RESET_DONE`` and
+``LINK_RESET_DONE`` when the corresponding reset finishes.
 ``IRQ_STATUS.LINK_ERROR`` is set by any link counter other than *sections*. ``irq``
 is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters
-wrap, and every counter is cleared by ``CMD.COUNTER_CLEAR``. A counter that is
+wrap, and every counter, ACQ and RDO figures included, is cleared by
+``CMD.COUNTER_CLEAR``. The dead-time counters count in every cycle, also while the
+run is stopped. A counter that is
 incremented in the cycle of a clear reads zero after it.
 
 Where requests meet

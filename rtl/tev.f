@@ -11,3 +11,5 @@ rtl/tev_desc_store.sv
 rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
+rtl/tev_counters.sv
+rtl/tev_regs.sv

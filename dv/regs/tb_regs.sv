@@ -1,0 +1,1167 @@
+module tb_regs;
+
+  import tev_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam int unsigned NumLinks = TevCfgDefault.NumLinks;
+  localparam int unsigned LinkEvents = 8;
+  localparam int unsigned MapWords = 'h500 / 4;  // every listed register lies below
+  localparam int unsigned SaturatingMax = 'hFFFF;
+
+  // REGISTER MAP
+  // Offsets, reset values and field masks are typed from the register table of the
+  // specification. sw/tev_regs.h carries the same offsets.
+  localparam logic [15:0] RegId = 'h000;
+  localparam logic [15:0] RegVersion = 'h004;
+  localparam logic [15:0] RegCtrl = 'h008;
+  localparam logic [15:0] RegCmd = 'h00C;
+  localparam logic [15:0] RegLinkReset = 'h010;
+  localparam logic [15:0] RegLinkEn = 'h014;
+  localparam logic [15:0] RegOrbitLen = 'h018;
+  localparam logic [15:0] RegL1Window = 'h01C;
+  localparam logic [15:0] RegL1Timeout = 'h020;
+  localparam logic [15:0] RegL2Window = 'h024;
+  localparam logic [15:0] RegL2Timeout = 'h028;
+  localparam logic [15:0] RegLinkTimeout = 'h02C;
+  localparam logic [15:0] RegReactionTime = 'h030;
+  localparam logic [15:0] RegReserve = 'h034;
+  localparam logic [15:0] RegHaltMask = 'h038;
+  localparam logic [15:0] RegStatus = 'h040;
+  localparam logic [15:0] RegSlots = 'h044;
+  localparam logic [15:0] RegPages = 'h048;
+  localparam logic [15:0] RegIrqStatus = 'h04C;
+  localparam logic [15:0] RegIrqEnable = 'h050;
+  localparam logic [15:0] RegDtTotal = 'h060;
+  localparam logic [15:0] RegDtSlot = 'h064;
+  localparam logic [15:0] RegDtRecovery = 'h074;
+  localparam logic [15:0] RegRunCycles = 'h078;
+  localparam logic [15:0] RegL0WhileBusy = 'h07C;
+  localparam logic [15:0] RegAcqLast = 'h080;
+  localparam logic [15:0] RegAcqMax = 'h084;
+  localparam logic [15:0] RegRdoLast = 'h088;
+  localparam logic [15:0] RegRdoMax = 'h08C;
+  localparam logic [15:0] RegEventsRead = 'h090;
+  localparam logic [15:0] RegEventsDiscarded = 'h094;
+  localparam logic [15:0] RegViolCount = 'h100;
+  localparam logic [15:0] RegLinkCap = 'h200;
+  localparam logic [15:0] RegBcOffset = 'h240;
+  localparam logic [15:0] RegLinkErr = 'h300;
+
+  localparam logic [31:0] CmdHaltClear = 'h1;
+  localparam logic [31:0] CmdBuilderReset = 'h2;
+  localparam logic [31:0] CmdCounterClear = 'h4;
+
+  localparam logic [31:0] IrqViolation = 'h01;
+  localparam logic [31:0] IrqLinkError = 'h02;
+  localparam logic [31:0] IrqHalt = 'h04;
+  localparam logic [31:0] IrqBuilderResetDone = 'h08;
+  localparam logic [31:0] IrqLinkResetDone = 'h10;
+  localparam logic [31:0] IrqAll = 'h1F;
+
+  typedef enum logic [2:0] {
+    ACCESS_NONE,
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_WO,
+    ACCESS_W1C,
+    ACCESS_LOCKED
+  } access_e;
+
+  typedef struct packed {
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;   // implemented bits
+  } reg_spec_t;
+
+  function automatic reg_spec_t spec(logic [15:0] addr);
+    if (addr[1:0] != 2'b00) return '{ACCESS_NONE, 0, 0};
+    case (addr)
+      RegId: return '{ACCESS_RO, 32'h5445_5642, 32'hFFFF_FFFF};
+      RegVersion: return '{ACCESS_RO, 32'h0001_0000, 32'hFFFF_FFFF};
+      RegCtrl: return '{ACCESS_RW, 0, 32'h0000_0003};
+      RegCmd: return '{ACCESS_WO, 0, 32'h0000_0007};
+      RegLinkReset: return '{ACCESS_WO, 0, 32'h0000_0FFF};
+      RegLinkEn: return '{ACCESS_RW, 32'h0000_0FFF, 32'h0000_0FFF};
+      RegOrbitLen: return '{ACCESS_LOCKED, 3564, 32'h0000_0FFF};
+      RegL1Window: return '{ACCESS_LOCKED, 32'h0190_0000, 32'hFFFF_FFFF};
+      RegL1Timeout: return '{ACCESS_LOCKED, 520, 32'h0000_FFFF};
+      RegL2Window: return '{ACCESS_LOCKED, 32'h0640_0000, 32'hFFFF_FFFF};
+      RegL2Timeout: return '{ACCESS_LOCKED, 4000, 32'h0000_FFFF};
+      RegLinkTimeout: return '{ACCESS_LOCKED, 2000, 32'h0000_FFFF};
+      RegReactionTime: return '{ACCESS_RW, 40, 32'h0000_FFFF};
+      RegReserve: return '{ACCESS_RW, 32'h0060_0001, 32'h03FF_000F};
+      RegHaltMask: return '{ACCESS_RW, 0, 32'h0000_FFFF};
+      RegStatus: return '{ACCESS_RO, 0, 32'h0FFF_07FF};
+      RegSlots: return '{ACCESS_RO, 0, 32'h0000_000F};
+      RegPages: return '{ACCESS_RO, 0, 32'hFFFF_03FF};
+      RegIrqStatus: return '{ACCESS_W1C, 0, 32'h0000_001F};
+      RegIrqEnable: return '{ACCESS_RW, 0, 32'h0000_001F};
+      RegAcqLast, RegAcqMax, RegRdoLast, RegRdoMax: return '{ACCESS_RO, 0, 32'h0000_FFFF};
+      default: begin
+        if (addr >= RegDtTotal && addr <= RegEventsDiscarded) return '{ACCESS_RO, 0, 32'hFFFF_FFFF};
+        if (addr >= RegViolCount && addr < RegViolCount + 16'(16 * 4))
+          return '{ACCESS_RO, 0, 32'h0000_FFFF};
+        if (addr >= RegLinkCap && addr < RegLinkCap + 16'(NumLinks * 4))
+          return '{ACCESS_LOCKED, 1024, 32'h0000_0FFF};
+        if (addr >= RegBcOffset && addr < RegBcOffset + 16'(NumLinks * 4))
+          return '{ACCESS_LOCKED, 0, 32'h0000_0FFF};
+        if (addr >= RegLinkErr && addr < RegLinkErr + 16'(NumLinks * 32))
+          return '{ACCESS_RO, 0, 32'h0000_FFFF};
+        return '{ACCESS_NONE, 0, 0};
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] mask_of(logic [15:0] addr);
+    reg_spec_t entry = spec(addr);
+    return entry.mask;
+  endfunction
+
+  function automatic logic is_link_cap(logic [15:0] addr);
+    return addr >= RegLinkCap && addr < RegLinkCap + 16'(NumLinks * 4);
+  endfunction
+
+  // DESIGN
+  logic            clk;
+  logic            rst_n;
+  apb_req_t        apb_req;
+  apb_rsp_t        apb_rsp;
+  tev_ctl_t        ctl;
+  tev_cmd_t        cmd;
+  tev_stat_t       stat;
+  logic            viol_valid;
+  viol_rpt_t       viol;
+  link_ev_t        link_ev                                                      [NumLinks];
+  tev_evt_t        events;
+  logic            irq;
+
+  string           test_name;
+  string           test;
+  int unsigned     seed;
+  logic            stimulus_random;  // background stimulus on the status inputs
+  int unsigned     event_permille;
+  longint unsigned cycle;
+
+  tev_regs u_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb_req   (apb_req),
+      .apb_rsp   (apb_rsp),
+      .ctl       (ctl),
+      .cmd       (cmd),
+      .stat      (stat),
+      .viol_valid(viol_valid),
+      .viol      (viol),
+      .link_ev   (link_ev),
+      .events    (events),
+      .irq       (irq)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1);
+  endfunction
+
+  // MODEL
+  logic     [31:0] model_reg              [MapWords];  // RW, locked and W1C values
+  logic     [31:0] model_dt_total;
+  logic     [31:0] model_dt_cause         [       5];
+  logic     [31:0] model_run_cycles;
+  logic     [31:0] model_l0_busy;
+  logic     [31:0] model_events_read;
+  logic     [31:0] model_events_discarded;
+  logic     [15:0] model_acq_last;
+  logic     [15:0] model_acq_max;
+  logic     [15:0] model_rdo_last;
+  logic     [15:0] model_rdo_max;
+  logic     [15:0] model_viol             [      16];
+  logic     [15:0] model_link             [NumLinks]                               [LinkEvents];
+  tev_cmd_t        model_cmd;
+  logic            model_ready;
+  logic            reset_applied;
+  logic            previous_halted;
+  logic            previous_builder_reset;
+  logic     [11:0] previous_link_reset;
+
+  function automatic logic [31:0] model_value(logic [15:0] addr);
+    return model_reg[addr/4];
+  endfunction
+
+  function automatic logic model_locked();
+    return model_reg[RegCtrl/4][0] || !stat.run_idle;
+  endfunction
+
+  function automatic logic model_error(logic write, logic [15:0] addr, logic [31:0] data,
+                                       logic [3:0] strobe);
+    reg_spec_t entry = spec(addr);
+    if (entry.access == ACCESS_NONE) return 1'b1;
+    if (!write) return 1'b0;
+    if (strobe != 4'b1111) return 1'b1;
+    if (entry.access == ACCESS_RO) return 1'b1;
+    if (entry.access == ACCESS_LOCKED && model_locked()) return 1'b1;
+    if (is_link_cap(addr) && (data < 1 || data > 2048)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] status_word();
+    return {
+      4'h0,
+      stat.link_reset_active,
+      5'h0,
+      stat.builder_reset_active,
+      stat.builder_idle,
+      stat.busy_causes,
+      stat.busy,
+      stat.halted,
+      stat.run_idle,
+      stat.fill_done
+    };
+  endfunction
+
+  function automatic logic [31:0] model_read(logic [15:0] addr);
+    reg_spec_t   entry = spec(addr);
+    int unsigned offset;
+    case (entry.access)
+      ACCESS_RW, ACCESS_LOCKED, ACCESS_W1C: return model_value(addr);
+      ACCESS_WO, ACCESS_NONE: return 0;
+      default: ;
+    endcase
+    if (addr == RegId || addr == RegVersion) return entry.reset;
+    if (addr == RegStatus) return status_word();
+    if (addr == RegSlots) return 32'(stat.free_slots);
+    if (addr == RegPages)
+      return {{5{stat.avail_pages[10]}}, stat.avail_pages, 6'h0, stat.free_pages};
+    if (addr == RegDtTotal) return model_dt_total;
+    if (addr >= RegDtSlot && addr <= RegDtRecovery) return model_dt_cause[(addr-RegDtSlot)/4];
+    if (addr == RegRunCycles) return model_run_cycles;
+    if (addr == RegL0WhileBusy) return model_l0_busy;
+    if (addr == RegAcqLast) return 32'(model_acq_last);
+    if (addr == RegAcqMax) return 32'(model_acq_max);
+    if (addr == RegRdoLast) return 32'(model_rdo_last);
+    if (addr == RegRdoMax) return 32'(model_rdo_max);
+    if (addr == RegEventsRead) return model_events_read;
+    if (addr == RegEventsDiscarded) return model_events_discarded;
+    if (addr >= RegViolCount && addr < RegLinkCap) return 32'(model_viol[(addr-RegViolCount)/4]);
+    offset = 32'(addr - RegLinkErr);
+    return 32'(model_link[offset/32][(offset%32)/4]);
+  endfunction
+
+  function automatic tev_ctl_t model_ctl();
+    tev_ctl_t value;
+    value = '0;
+    value.run_en = model_reg[RegCtrl/4][0];
+    value.force_busy = model_reg[RegCtrl/4][1];
+    value.link_en = model_reg[RegLinkEn/4][11:0];
+    value.orbit_len = model_reg[RegOrbitLen/4][11:0];
+    value.l1_win_min = model_reg[RegL1Window/4][15:0];
+    value.l1_win_max = model_reg[RegL1Window/4][31:16];
+    value.l1_timeout = model_reg[RegL1Timeout/4][15:0];
+    value.l2_win_min = model_reg[RegL2Window/4][15:0];
+    value.l2_win_max = model_reg[RegL2Window/4][31:16];
+    value.l2_timeout = model_reg[RegL2Timeout/4][15:0];
+    value.link_timeout = model_reg[RegLinkTimeout/4][15:0];
+    value.reaction_time = model_reg[RegReactionTime/4][15:0];
+    value.slot_reserve = model_reg[RegReserve/4][3:0];
+    value.page_reserve = model_reg[RegReserve/4][25:16];
+    value.halt_mask = model_reg[RegHaltMask/4][15:0];
+    for (int link = 0; link < NumLinks; link++) begin
+      value.cap[link] = model_reg[(RegLinkCap+16'(4*link))/4][11:0];
+      value.bc_offset[link] = model_reg[(RegBcOffset+16'(4*link))/4][11:0];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [15:0] saturating_step(logic [15:0] count, logic increment);
+    return (increment && count != 16'(SaturatingMax)) ? count + 1 : count;
+  endfunction
+
+  task automatic model_reset();
+    reg_spec_t entry;
+    for (int word = 0; word < MapWords; word++) begin
+      entry = spec(16'(4 * word));
+      model_reg[word] = entry.reset;
+    end
+    model_dt_total = 0;
+    model_dt_cause = '{default: 0};
+    model_run_cycles = 0;
+    model_l0_busy = 0;
+    model_events_read = 0;
+    model_events_discarded = 0;
+    model_acq_last = 0;
+    model_acq_max = 0;
+    model_rdo_last = 0;
+    model_rdo_max = 0;
+    model_viol = '{default: 0};
+    model_link = '{default: '{default: 0}};
+    model_cmd = '0;
+    model_ready = 1'b0;
+    previous_halted = 1'b0;
+    previous_builder_reset = 1'b0;
+    previous_link_reset = '0;
+  endtask
+
+  // One clock edge of the register file as the specification describes it.
+  task automatic model_step();
+    logic      [31:0] irq_clear;
+    logic      [31:0] irq_set;
+    logic             clear;
+    logic             run_enabled;
+    logic             link_error;
+    tev_cmd_t         next_cmd;
+    reg_spec_t        entry;
+
+    irq_clear = 0;
+    clear = 1'b0;
+    next_cmd = '0;
+    run_enabled = model_reg[RegCtrl/4][0];
+
+    // APB
+    if (apb_req.psel && apb_req.penable && model_ready && apb_req.pwrite && !model_error(
+            1'b1, apb_req.paddr, apb_req.pwdata, apb_req.pstrb
+        )) begin
+      entry = spec(apb_req.paddr);
+      case (entry.access)
+        ACCESS_RW, ACCESS_LOCKED: model_reg[apb_req.paddr/4] = apb_req.pwdata & entry.mask;
+        ACCESS_W1C: irq_clear = apb_req.pwdata & entry.mask;
+        ACCESS_WO: begin
+          if (apb_req.paddr == RegCmd) begin
+            next_cmd.halt_clear = apb_req.pwdata[0];
+            next_cmd.builder_reset = apb_req.pwdata[1];
+            clear = apb_req.pwdata[2];
+          end else begin
+            next_cmd.link_reset = apb_req.pwdata[11:0];
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    // COUNTERS
+    if (clear) begin
+      model_dt_total = 0;
+      model_dt_cause = '{default: 0};
+      model_run_cycles = 0;
+      model_l0_busy = 0;
+      model_events_read = 0;
+      model_events_discarded = 0;
+      model_acq_last = 0;
+      model_acq_max = 0;
+      model_rdo_last = 0;
+      model_rdo_max = 0;
+      model_viol = '{default: 0};
+      model_link = '{default: '{default: 0}};
+    end else begin
+      model_dt_total += 32'(stat.busy);
+      for (int cause = 0; cause < 5; cause++) begin
+        model_dt_cause[cause] += 32'(stat.busy_causes[cause]);
+      end
+      model_run_cycles += 32'(run_enabled);
+      model_l0_busy += 32'(events.l0_busy);
+      model_events_read += 32'(events.evt_read);
+      model_events_discarded += 32'(events.evt_discarded);
+      if (events.acq_done) begin
+        model_acq_last = events.acq_cycles;
+        if (events.acq_cycles > model_acq_max) model_acq_max = events.acq_cycles;
+      end
+      if (events.rdo_done) begin
+        model_rdo_last = events.rdo_cycles;
+        if (events.rdo_cycles > model_rdo_max) model_rdo_max = events.rdo_cycles;
+      end
+      if (viol_valid) model_viol[viol.code] = saturating_step(model_viol[viol.code], 1'b1);
+      for (int link = 0; link < NumLinks; link++) begin
+        for (int kind = 0; kind < LinkEvents; kind++) begin
+          model_link[link][kind] = saturating_step(model_link[link][kind], link_ev[link][kind]);
+        end
+      end
+    end
+
+    // INTERRUPT
+    link_error = 1'b0;
+    for (int link = 0; link < NumLinks; link++) begin
+      if (link_ev[link][7:1] != 0) link_error = 1'b1;
+    end
+    irq_set = 0;
+    if (viol_valid) irq_set |= IrqViolation;
+    if (link_error) irq_set |= IrqLinkError;
+    if (stat.halted && !previous_halted) irq_set |= IrqHalt;
+    if (!stat.builder_reset_active && previous_builder_reset) irq_set |= IrqBuilderResetDone;
+    if ((previous_link_reset & ~stat.link_reset_active) != 0) irq_set |= IrqLinkResetDone;
+    model_reg[RegIrqStatus/4] = (model_value(RegIrqStatus) & ~irq_clear) | irq_set;
+
+    previous_halted = stat.halted;
+    previous_builder_reset = stat.builder_reset_active;
+    previous_link_reset = stat.link_reset_active;
+    model_cmd = next_cmd;
+    model_ready = 1'b1;
+  endtask
+
+  // reset_applied stays clear until the first reset edge, because the initial
+  // state of the design is random.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+      reset_applied = 1'b1;
+    end else begin
+      model_step();
+    end
+  end
+
+  // OUTPUT CHECKS
+  always @(negedge clk) begin
+    logic expected_irq;
+    cycle++;
+    expected_irq = |(model_value(RegIrqStatus) & model_value(RegIrqEnable));
+    if (rst_n === 1'b1) begin
+      if (apb_rsp.pready !== model_ready) fail("PREADY differs from the model");
+      if (irq !== expected_irq) fail($sformatf("irq %b, expected %b", irq, expected_irq));
+      if (ctl !== model_ctl()) fail($sformatf("ctl %h, expected %h", ctl, model_ctl()));
+      if (cmd !== model_cmd) fail($sformatf("cmd %h, expected %h", cmd, model_cmd));
+    end else if (reset_applied === 1'b1 && $time > 0) begin
+      check_in_reset();
+    end
+  end
+
+  task automatic check_in_reset();
+    if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
+    if (irq !== 1'b0) fail("irq high in reset");
+    if (cmd !== '0) fail("command pulse in reset");
+    if (ctl !== model_ctl()) fail("ctl not at its reset value in reset");
+  endtask
+
+  // APB MASTER
+  // Inputs change at the falling edge. Responses are sampled one time unit before
+  // the rising edge that ends the access phase.
+  task automatic apb_setup(logic write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe);
+    apb_req.psel = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite = write;
+    apb_req.paddr = addr;
+    apb_req.pwdata = write ? data : $urandom;
+    apb_req.pstrb = strobe;
+    apb_req.pprot = 3'($urandom);
+  endtask
+
+  task automatic apb_finish(output logic [31:0] read_data, output logic error);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #4;
+    if (apb_rsp.pready !== 1'b1) fail("PREADY low in the access phase");
+    read_data = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    @(posedge clk);
+    #1;
+    apb_req.psel = 1'b0;
+    apb_req.penable = 1'b0;
+  endtask
+
+  // Every access phase is checked against the model here, at the sample point.
+  always @(negedge clk) begin
+    #4;
+    if (rst_n && apb_req.psel && apb_req.penable) check_response();
+  end
+
+  task automatic check_response();
+    logic         expected_error;
+    logic  [31:0] expected_data;
+    string        access;
+    access = $sformatf(
+        "%s %h data %h strobe %b",
+        apb_req.pwrite ? "write" : "read",
+        apb_req.paddr,
+        apb_req.pwdata,
+        apb_req.pstrb
+    );
+    expected_error = model_error(apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
+    expected_data = model_read(apb_req.paddr);
+    if (apb_rsp.pslverr !== expected_error)
+      fail($sformatf("%s: PSLVERR %b, expected %b", access, apb_rsp.pslverr, expected_error));
+    if (!apb_req.pwrite && !expected_error && apb_rsp.prdata !== expected_data)
+      fail($sformatf("%s: PRDATA %h, expected %h", access, apb_rsp.prdata, expected_data));
+  endtask
+
+  task automatic apb_transfer(logic write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe,
+                              output logic [31:0] read_data, output logic error);
+    @(negedge clk);
+    apb_setup(write, addr, data, strobe);
+    apb_finish(read_data, error);
+  endtask
+
+  task automatic write_expect(logic [15:0] addr, logic [31:0] data, logic expected_error,
+                              logic [3:0] strobe = 4'b1111);
+    logic [31:0] read_data;
+    logic        error;
+    apb_transfer(1'b1, addr, data, strobe, read_data, error);
+    if (error !== expected_error)
+      fail($sformatf("write %h data %h: PSLVERR %b, expected %b", addr, data, error, expected_error
+           ));
+  endtask
+
+  task automatic read_expect(logic [15:0] addr, logic [31:0] expected);
+    logic [31:0] read_data;
+    logic        error;
+    apb_transfer(1'b0, addr, 0, 4'b0000, read_data, error);
+    if (error !== 1'b0) fail($sformatf("read %h: PSLVERR", addr));
+    if (read_data !== expected)
+      fail($sformatf("read %h: %h, expected %h", addr, read_data, expected));
+  endtask
+
+  task automatic read_error(logic [15:0] addr);
+    logic [31:0] read_data;
+    logic        error;
+    apb_transfer(1'b0, addr, 0, 4'b0000, read_data, error);
+    if (error !== 1'b1) fail($sformatf("read %h: no PSLVERR", addr));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // STIMULUS
+  task automatic quiet_inputs();
+    stat = '0;
+    stat.run_idle = 1'b1;
+    viol_valid = 1'b0;
+    viol = '0;
+    link_ev = '{default: '0};
+    events = '0;
+  endtask
+
+  function automatic logic chance(int unsigned permille);
+    return $urandom_range(999) < permille;
+  endfunction
+
+  task automatic random_inputs();
+    int unsigned chosen;
+    viol_valid = chance(event_permille);
+    viol = viol_rpt_t'({$urandom, $urandom, $urandom});
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int kind = 0; kind < LinkEvents; kind++) begin
+        link_ev[link][kind] = chance(event_permille / 4);
+      end
+    end
+    events.l0_busy = chance(event_permille);
+    events.acq_done = chance(event_permille);
+    events.acq_cycles = 16'($urandom);
+    events.rdo_done = chance(event_permille);
+    events.rdo_cycles = 16'($urandom);
+    events.evt_read = chance(event_permille);
+    events.evt_discarded = chance(event_permille);
+    if (chance(50)) stat.fill_done = !stat.fill_done;
+    if (chance(100)) stat.run_idle = !stat.run_idle;
+    if (chance(20)) stat.halted = !stat.halted;
+    if (chance(100)) stat.busy = !stat.busy;
+    if (chance(100)) stat.busy_causes = 5'($urandom);
+    if (chance(50)) stat.free_slots = 4'($urandom);
+    if (chance(50)) stat.free_pages = 10'($urandom);
+    if (chance(50)) stat.avail_pages = 11'($urandom);
+    if (chance(30)) stat.builder_idle = !stat.builder_idle;
+    if (chance(20)) stat.builder_reset_active = !stat.builder_reset_active;
+    if (chance(20)) begin
+      chosen = $urandom_range(NumLinks - 1);
+      stat.link_reset_active[chosen] = !stat.link_reset_active[chosen];
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (stimulus_random) random_inputs();
+  end
+
+  task automatic reset_block();
+    rst_n   = 1'b0;
+    apb_req = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // DIRECTED TESTS
+  function automatic logic [15:0] link_err_addr(int unsigned link, int unsigned kind);
+    return RegLinkErr + 16'(32 * link + 4 * kind);
+  endfunction
+
+  // Every listed register reads its reset value, every other address is refused.
+  task automatic test_reset_values();
+    reg_spec_t entry;
+    @(negedge clk);
+    stat = '0;  // STATUS reads its reset value
+    for (int word = 0; word < MapWords; word++) begin
+      entry = spec(16'(4 * word));
+      if (entry.access == ACCESS_NONE) read_error(16'(4 * word));
+      else read_expect(16'(4 * word), entry.reset);
+    end
+    for (int addr = 'h500; addr < 'h10000; addr += 'h3F4) read_error(16'(addr));
+    read_error('hFFFC);
+    read_error('h0001);
+    read_error('h0006);
+    read_error('h0303);
+  endtask
+
+  task automatic test_access();
+    reg_spec_t entry;
+    logic [15:0] addr;
+    logic [31:0] value;
+    logic [31:0] old_value;
+
+    // RW and locked: write, read back the implemented bits
+    for (int word = 0; word < MapWords; word++) begin
+      addr  = 16'(4 * word);
+      entry = spec(addr);
+      if (entry.access inside {ACCESS_RW, ACCESS_LOCKED} && addr != RegCtrl) begin
+        value = is_link_cap(addr) ? 32'($urandom_range(2048, 1)) : $urandom;
+        write_expect(addr, value, 1'b0);
+        read_expect(addr, value & entry.mask);
+        value = is_link_cap(addr) ? 2049 - value : ~value;
+        write_expect(addr, value, 1'b0);
+        read_expect(addr, value & entry.mask);
+      end
+    end
+    write_expect(RegCtrl, 32'hFFFF_FFFE, 1'b0);
+    read_expect(RegCtrl, 32'h2);
+
+    // RO: refused and unchanged
+    for (int word = 0; word < MapWords; word++) begin
+      addr  = 16'(4 * word);
+      entry = spec(addr);
+      if (entry.access == ACCESS_RO) begin
+        old_value = model_read(addr);
+        write_expect(addr, $urandom, 1'b1);
+        read_expect(addr, old_value);
+      end
+    end
+
+    // WO: read as zero, a write is a one-cycle pulse
+    read_expect(RegCmd, 0);
+    read_expect(RegLinkReset, 0);
+    write_expect(RegCmd, CmdHaltClear | CmdBuilderReset, 1'b0);
+    if (cmd !== tev_cmd_t'{halt_clear: 1'b1, builder_reset: 1'b1, link_reset: '0})
+      fail("CMD pulse missing");
+    @(posedge clk);
+    #1;
+    if (cmd !== '0) fail("CMD pulse longer than one cycle");
+    write_expect(RegLinkReset, 32'hFFFF_F5A5, 1'b0);
+    if (cmd.link_reset !== 12'h5A5) fail("LINK_RESET pulse missing");
+
+    // PSTRB other than 4'b1111 refused on every writable register
+    for (int word = 0; word < MapWords; word++) begin
+      addr  = 16'(4 * word);
+      entry = spec(addr);
+      if (entry.access inside {ACCESS_RW, ACCESS_LOCKED, ACCESS_WO, ACCESS_W1C}) begin
+        old_value = model_read(addr);
+        write_expect(addr, is_link_cap(addr) ? 32'd7 : $urandom, 1'b1, 4'($urandom_range(14)));
+        read_expect(addr, old_value);
+      end
+    end
+
+    // unlisted writes change nothing
+    for (int word = 0; word < MapWords; word++) begin
+      addr  = 16'(4 * word);
+      entry = spec(addr);
+      if (entry.access == ACCESS_NONE) write_expect(addr, $urandom, 1'b1);
+    end
+    write_expect(RegLinkEn + 16'd2, 0, 1'b1);
+    read_expect(RegLinkEn, model_value(RegLinkEn));
+  endtask
+
+  // Locked registers: accepted only with RUN_EN clear and RUN_IDLE set.
+  task automatic test_locked();
+    logic [15:0] locked[$];
+    logic [31:0] value;
+    logic [31:0] old_value;
+
+    locked = '{RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout, RegLinkTimeout};
+    for (int link = 0; link < NumLinks; link++) begin
+      locked.push_back(RegLinkCap + 16'(4 * link));
+      locked.push_back(RegBcOffset + 16'(4 * link));
+    end
+
+    foreach (locked[index]) begin
+      for (int state = 0; state < 4; state++) begin
+        @(negedge clk);
+        stat.run_idle = state[0];
+        write_expect(RegCtrl, 32'(state[1]), 1'b0);
+        old_value = model_read(locked[index]);
+        value = is_link_cap(locked[index]) ? 32'($urandom_range(2048, 1)) : $urandom;
+        if (state == 1) begin
+          write_expect(locked[index], value, 1'b0);
+          read_expect(locked[index], value & mask_of(locked[index]));
+        end else begin
+          write_expect(locked[index], value, 1'b1);
+          read_expect(locked[index], old_value);
+        end
+      end
+    end
+
+    // run configuration stays writable while running
+    @(negedge clk);
+    stat.run_idle = 1'b0;
+    write_expect(RegCtrl, 1, 1'b0);
+    write_expect(RegReactionTime, 123, 1'b0);
+    write_expect(RegReserve, 32'h0050_0002, 1'b0);
+    write_expect(RegHaltMask, 32'h0000_0800, 1'b0);
+    write_expect(RegLinkEn, 32'h0000_0F0F, 1'b0);
+    write_expect(RegIrqEnable, IrqAll, 1'b0);
+    read_expect(RegReactionTime, 123);
+    read_expect(RegReserve, 32'h0050_0002);
+
+    // LINK_CAP range, with the run stopped and idle
+    write_expect(RegCtrl, 0, 1'b0);
+    @(negedge clk);
+    stat.run_idle = 1'b1;
+    for (int link = 0; link < NumLinks; link++) begin
+      write_expect(RegLinkCap + 16'(4 * link), 1, 1'b0);
+      read_expect(RegLinkCap + 16'(4 * link), 1);
+      write_expect(RegLinkCap + 16'(4 * link), 0, 1'b1);
+      write_expect(RegLinkCap + 16'(4 * link), 2049, 1'b1);
+      write_expect(RegLinkCap + 16'(4 * link), 4095, 1'b1);
+      write_expect(RegLinkCap + 16'(4 * link), 32'h0001_0400, 1'b1);
+      write_expect(RegLinkCap + 16'(4 * link), 32'h8000_0001, 1'b1);
+      read_expect(RegLinkCap + 16'(4 * link), 1);
+      write_expect(RegLinkCap + 16'(4 * link), 2048, 1'b0);
+      read_expect(RegLinkCap + 16'(4 * link), 2048);
+    end
+  endtask
+
+  task automatic test_counters();
+    logic [15:0] times[$];
+    int unsigned cycles;
+
+    // dead time, run cycles and event counts
+    write_expect(RegCtrl, 1, 1'b0);
+    cycles = 200 + $urandom_range(100);
+    @(negedge clk);
+    stat.busy = 1'b1;
+    stat.busy_causes = 5'b10101;
+    events.l0_busy = 1'b1;
+    link_ev[3][6] = 1'b1;
+    viol_valid = 1'b1;
+    viol.code = 4'd11;
+    repeat (cycles) @(negedge clk);
+    quiet_inputs();
+    write_expect(RegCtrl, 0, 1'b0);
+    read_expect(RegDtTotal, cycles);
+    read_expect(RegDtSlot, cycles);
+    read_expect(RegDtSlot + 4, 0);
+    read_expect(RegDtSlot + 8, cycles);
+    read_expect(RegDtSlot + 12, 0);
+    read_expect(RegDtRecovery, cycles);
+    read_expect(RegL0WhileBusy, cycles);
+    read_expect(link_err_addr(3, 6), cycles);
+    read_expect(link_err_addr(3, 7), 0);
+    read_expect(RegViolCount + 4 * 11, cycles);
+    read_expect(RegRunCycles, model_run_cycles);
+    if (model_run_cycles < cycles) fail("RUN_CYCLES model did not count");
+
+    repeat (7) begin
+      @(negedge clk);
+      events.evt_read = 1'b1;
+      @(negedge clk);
+      events.evt_read = 1'b0;
+      events.evt_discarded = 1'b1;
+      @(negedge clk);
+      events.evt_discarded = 1'b0;
+    end
+    read_expect(RegEventsRead, 7);
+    read_expect(RegEventsDiscarded, 7);
+
+    // last and largest event times
+    times = '{16'd100, 16'd7, 16'hF000, 16'd300, 16'd20};
+    foreach (times[index]) begin
+      @(negedge clk);
+      events.acq_done   = 1'b1;
+      events.acq_cycles = times[index];
+      events.rdo_done   = 1'b1;
+      events.rdo_cycles = 16'hFFFF - times[index];
+      @(negedge clk);
+      events = '0;
+    end
+    read_expect(RegAcqLast, 20);
+    read_expect(RegAcqMax, 32'hF000);
+    read_expect(RegRdoLast, 32'hFFFF - 20);
+    read_expect(RegRdoMax, 32'hFFFF - 7);
+
+    // an increment in the cycle of the clear reads zero after it
+    @(negedge clk);
+    stat.busy = 1'b1;
+    stat.busy_causes = '1;
+    events = '{
+        l0_busy: 1'b1,
+        acq_done: 1'b1,
+        acq_cycles: 16'd99,
+        rdo_done: 1'b1,
+        rdo_cycles: 16'd77,
+        evt_read: 1'b1,
+        evt_discarded: 1'b1
+    };
+    viol_valid = 1'b1;
+    link_ev = '{default: '1};
+    write_expect(RegCtrl, 1, 1'b0);
+    fork
+      write_expect(RegCmd, CmdCounterClear, 1'b0);
+      begin
+        repeat (3) @(negedge clk);
+        quiet_inputs();
+        write_expect(RegCtrl, 0, 1'b0);
+      end
+    join
+    read_expect(RegDtTotal, 0);
+    read_expect(RegDtSlot, 0);
+    read_expect(RegRunCycles, 3);  // RUN_EN stays set for three cycles after the clear
+    read_expect(RegL0WhileBusy, 0);
+    read_expect(RegEventsRead, 0);
+    read_expect(RegEventsDiscarded, 0);
+    read_expect(RegAcqLast, 0);
+    read_expect(RegAcqMax, 0);
+    read_expect(RegRdoLast, 0);
+    read_expect(RegRdoMax, 0);
+    for (int code = 0; code < 16; code++) read_expect(RegViolCount + 16'(4 * code), 0);
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int kind = 0; kind < LinkEvents; kind++) read_expect(link_err_addr(link, kind), 0);
+    end
+
+    // counting resumes after a clear
+    write_expect(RegCmd, CmdCounterClear, 1'b0);
+    @(negedge clk);
+    link_ev[11][0] = 1'b1;
+    repeat (5) @(negedge clk);
+    link_ev[11][0] = 1'b0;
+    read_expect(link_err_addr(11, 0), 5);
+  endtask
+
+  // 16-bit counters stop at 0xFFFF.
+  task automatic test_saturation();
+    @(negedge clk);
+    link_ev = '{default: '1};
+    repeat (SaturatingMax - 2) @(negedge clk);
+    link_ev = '{default: '0};
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int kind = 0; kind < LinkEvents; kind++) begin
+        read_expect(link_err_addr(link, kind), SaturatingMax - 2);
+      end
+    end
+    @(negedge clk);
+    link_ev = '{default: '1};
+    repeat (10) @(negedge clk);
+    link_ev = '{default: '0};
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int kind = 0; kind < LinkEvents; kind++) begin
+        read_expect(link_err_addr(link, kind), SaturatingMax);
+      end
+    end
+
+    for (int round = 0; round < SaturatingMax + 2; round++) begin
+      for (int code = 0; code < 16; code++) begin
+        @(negedge clk);
+        viol_valid = 1'b1;
+        viol.code  = 4'(code);
+      end
+    end
+    @(negedge clk);
+    viol_valid = 1'b0;
+    for (int code = 0; code < 16; code++) read_expect(RegViolCount + 16'(4 * code), SaturatingMax);
+
+    write_expect(RegCmd, CmdCounterClear, 1'b0);
+    read_expect(link_err_addr(5, 5), 0);
+    read_expect(RegViolCount + 4 * 15, 0);
+  endtask
+
+  task automatic pulse_viol();
+    @(negedge clk);
+    viol_valid = 1'b1;
+    viol.code  = 4'd6;
+    @(negedge clk);
+    viol_valid = 1'b0;
+  endtask
+
+  task automatic test_irq();
+    // sources, with the interrupt masked
+    pulse_viol();
+    read_expect(RegIrqStatus, IrqViolation);
+    if (irq !== 1'b0) fail("irq high while masked");
+    write_expect(RegIrqEnable, IrqAll, 1'b0);
+    if (irq !== 1'b1) fail("irq low after IRQ_ENABLE write");
+    write_expect(RegIrqStatus, 0, 1'b0);
+    read_expect(RegIrqStatus, IrqViolation);
+    write_expect(RegIrqStatus, IrqViolation, 1'b0);
+    if (irq !== 1'b0) fail("irq high after W1C");
+    read_expect(RegIrqStatus, 0);
+
+    // a section pulse alone is not a link error
+    @(negedge clk);
+    link_ev[4] = 8'h01;
+    @(negedge clk);
+    link_ev[4] = 8'h00;
+    read_expect(RegIrqStatus, 0);
+    for (int kind = 1; kind < LinkEvents; kind++) begin
+      @(negedge clk);
+      link_ev[kind+3][kind] = 1'b1;
+      @(negedge clk);
+      link_ev[kind+3][kind] = 1'b0;
+      read_expect(RegIrqStatus, IrqLinkError);
+      write_expect(RegIrqStatus, IrqLinkError, 1'b0);
+    end
+
+    // halt on its rising edge only
+    @(negedge clk);
+    stat.halted = 1'b1;
+    idle(3);
+    read_expect(RegIrqStatus, IrqHalt);
+    write_expect(RegIrqStatus, IrqAll, 1'b0);
+    idle(3);
+    read_expect(RegIrqStatus, 0);
+    stat.halted = 1'b0;
+    idle(2);
+    read_expect(RegIrqStatus, 0);
+    stat.halted = 1'b1;
+    @(negedge clk);
+    read_expect(RegIrqStatus, IrqHalt);
+    write_expect(RegIrqStatus, IrqHalt, 1'b0);
+
+    // reset done on the falling edges
+    @(negedge clk);
+    stat.builder_reset_active = 1'b1;
+    stat.link_reset_active = 12'b0110;
+    idle(3);
+    read_expect(RegIrqStatus, 0);
+    stat.builder_reset_active = 1'b0;
+    idle(1);
+    read_expect(RegIrqStatus, IrqBuilderResetDone);
+    stat.link_reset_active = 12'b0100;
+    idle(1);
+    read_expect(RegIrqStatus, IrqBuilderResetDone | IrqLinkResetDone);
+    write_expect(RegIrqStatus, IrqLinkResetDone, 1'b0);
+    read_expect(RegIrqStatus, IrqBuilderResetDone);
+    stat.link_reset_active = 12'b0000;
+    idle(1);
+    read_expect(RegIrqStatus, IrqBuilderResetDone | IrqLinkResetDone);
+    write_expect(RegIrqStatus, IrqAll, 1'b0);
+
+    // a new event in the cycle of its W1C keeps the bit set
+    fork
+      write_expect(RegIrqStatus, IrqViolation | IrqLinkError, 1'b0);
+      begin
+        repeat (2) @(negedge clk);
+        viol_valid = 1'b1;
+        @(negedge clk);
+        viol_valid = 1'b0;
+      end
+    join
+    read_expect(RegIrqStatus, IrqViolation);
+    if (irq !== 1'b1) fail("irq low with VIOLATION set");
+    write_expect(RegIrqStatus, IrqViolation, 1'b0);
+    read_expect(RegIrqStatus, 0);
+
+    // the same for every bit, one source at a time
+    for (int bit_index = 0; bit_index < 5; bit_index++) begin
+      @(negedge clk);
+      stat.builder_reset_active = 1'b1;
+      stat.link_reset_active = 12'h800;
+      stat.halted = 1'b0;
+      @(negedge clk);
+      read_expect(RegIrqStatus, 0);
+      write_expect(RegIrqEnable, 32'(1) << bit_index, 1'b0);
+      pulse_source(bit_index);
+      fork
+        write_expect(RegIrqStatus, IrqAll, 1'b0);
+        begin
+          repeat (2) @(negedge clk);
+          case (bit_index)
+            0: viol_valid = 1'b1;
+            1: link_ev[0][7] = 1'b1;
+            2: stat.halted = 1'b1;
+            3: stat.builder_reset_active = 1'b0;
+            default: stat.link_reset_active = 12'h000;
+          endcase
+          @(negedge clk);
+          viol_valid = 1'b0;
+          link_ev[0][7] = 1'b0;
+        end
+      join
+      read_expect(RegIrqStatus, 32'(1) << bit_index);
+      if (irq !== 1'b1) fail($sformatf("irq low with bit %0d set in the W1C cycle", bit_index));
+      write_expect(RegIrqStatus, IrqAll, 1'b0);
+      if (irq !== 1'b0) fail("irq high after W1C");
+    end
+  endtask
+
+  // Raise one source and clear its bit again, so the next event is the only one.
+  task automatic pulse_source(int unsigned bit_index);
+    @(negedge clk);
+    case (bit_index)
+      0: viol_valid = 1'b1;
+      1: link_ev[0][7] = 1'b1;
+      2: stat.halted = 1'b1;
+      3: stat.builder_reset_active = 1'b0;
+      default: stat.link_reset_active = 12'h000;
+    endcase
+    @(negedge clk);
+    viol_valid = 1'b0;
+    link_ev[0][7] = 1'b0;
+    stat.halted = 1'b0;
+    stat.builder_reset_active = 1'b1;
+    stat.link_reset_active = 12'h800;
+    @(negedge clk);
+    if (irq !== 1'b1) fail($sformatf("irq low after source %0d", bit_index));
+    write_expect(RegIrqStatus, IrqAll, 1'b0);
+    idle(1);
+  endtask
+
+  // Reset in the middle of transfers, and accesses in the first cycle after reset.
+  task automatic test_reset();
+    logic [31:0] read_data;
+    logic        error;
+
+    // configuration and counters away from their reset values
+    write_expect(RegLinkEn, 32'h0000_0123, 1'b0);
+    write_expect(RegLinkCap + 8, 32'd77, 1'b0);
+    write_expect(RegIrqEnable, IrqAll, 1'b0);
+    @(negedge clk);
+    stat.busy = 1'b1;
+    link_ev[2][1] = 1'b1;
+    idle(20);
+    if (irq !== 1'b1) fail("irq low before the reset");
+
+    // reset during the access phase of a write
+    apb_setup(1'b1, RegHaltMask, 32'h0000_FFFF, 4'b1111);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    if (apb_rsp.pready !== 1'b0) fail("PREADY high after reset asserted");
+    if (irq !== 1'b0) fail("irq high after reset asserted");
+    repeat (2) @(negedge clk);
+    apb_req = '0;
+    repeat (2) @(negedge clk);
+
+    // first cycle after reset: setup phase of a read
+    rst_n = 1'b1;
+    quiet_inputs();
+    apb_setup(1'b0, RegId, 0, 4'b0000);
+    apb_finish(read_data, error);
+    if (error || read_data !== 32'h5445_5642) fail("ID read in the first cycle after reset");
+    read_expect(RegHaltMask, 0);
+    read_expect(RegLinkEn, 32'h0000_0FFF);
+    read_expect(RegLinkCap + 8, 1024);
+    read_expect(RegIrqStatus, 0);
+    read_expect(RegIrqEnable, 0);
+    read_expect(RegDtTotal, 0);
+    read_expect(link_err_addr(2, 1), 0);
+
+    // reset during the setup phase of a read, then a locked write first after it
+    @(negedge clk);
+    apb_setup(1'b0, RegDtTotal, 0, 4'b0000);
+    #3;
+    rst_n = 1'b0;
+    @(negedge clk);
+    apb_req = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_setup(1'b1, RegOrbitLen, 32'd100, 4'b1111);
+    apb_finish(read_data, error);
+    if (error) fail("locked write refused in the first cycle after reset");
+    read_expect(RegOrbitLen, 100);
+
+    // reset during the access phase of a read, with a short reset pulse
+    write_expect(RegCtrl, 1, 1'b0);
+    @(negedge clk);
+    apb_setup(1'b0, RegRunCycles, 0, 4'b0000);
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    #1;
+    if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
+    #1;
+    apb_req = '0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_setup(1'b1, RegCmd, CmdHaltClear, 4'b1111);
+    apb_finish(read_data, error);
+    if (error || cmd !== tev_cmd_t'{halt_clear: 1'b1, builder_reset: 1'b0, link_reset: '0})
+      fail("CMD write in the first cycle after reset");
+    read_expect(RegCtrl, 0);
+    read_expect(RegRunCycles, 0);
+    read_expect(RegOrbitLen, 3564);
+  endtask
+
+  // Random accesses against the model, with random status inputs.
+  task automatic test_random(int unsigned operations);
+    reg_spec_t        entry;
+    logic      [15:0] listed    [$];
+    logic      [15:0] addr;
+    logic      [31:0] data;
+    logic      [31:0] read_data;
+    logic      [ 3:0] strobe;
+    logic             write;
+    logic             error;
+
+    for (int word = 0; word < MapWords; word++) begin
+      entry = spec(16'(4 * word));
+      if (entry.access != ACCESS_NONE) listed.push_back(16'(4 * word));
+    end
+    event_permille  = 300;
+    stimulus_random = 1'b1;
+    repeat (operations) begin
+      case ($urandom_range(
+          19
+      ))
+        0: addr = 16'($urandom_range(MapWords - 1) * 4);
+        1: addr = 16'($urandom);
+        2: addr = RegCtrl;
+        3: addr = RegIrqStatus;
+        4: addr = RegCmd;
+        default: addr = listed[$urandom_range(listed.size()-1)];
+      endcase
+      write = chance(500);
+      data  = $urandom;
+      if (is_link_cap(addr) && chance(700)) data = 32'($urandom_range(2050));
+      if (addr == RegCmd && chance(900)) data &= ~CmdCounterClear;
+      if (addr == RegCtrl) data &= 32'h3;
+      strobe = chance(900) ? 4'b1111 : 4'($urandom);
+      apb_transfer(write, addr, data, strobe, read_data, error);
+      if ($urandom_range(3) == 0) idle($urandom_range(5));
+    end
+    stimulus_random = 1'b0;
+    @(negedge clk);
+    quiet_inputs();
+    foreach (listed[index]) begin
+      apb_transfer(1'b0, listed[index], 0, 4'b0000, read_data, error);
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"regs_", test};
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    stimulus_random = 1'b0;
+    event_permille = 0;
+    quiet_inputs();
+    reset_block();
+    case (test)
+      "reset_values": test_reset_values();
+      "access": test_access();
+      "locked": test_locked();
+      "counters": test_counters();
+      "saturation": test_saturation();
+      "irq": test_irq();
+      "reset": test_reset();
+      "random": test_random(20_000);
+      default: fail({"unknown test ", test});
+    endcase
+    idle(2);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail("watchdog expired");
+  end
+
+endmodule

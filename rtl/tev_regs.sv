@@ -1,0 +1,525 @@
+// APB4 register file: configuration, commands, status, counters and interrupt.
+module tev_regs #(
+    parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
+    parameter type apb_req_t = tev_pkg::apb_req_t,
+    parameter type apb_rsp_t = tev_pkg::apb_rsp_t,
+    parameter type viol_rpt_t = tev_pkg::viol_rpt_t
+) (
+    input  logic               clk,
+    // rst_n also disables the assertions, which Verilator counts as a synchronous use
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic               rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input  apb_req_t           apb_req,
+    output apb_rsp_t           apb_rsp,
+    output tev_pkg::tev_ctl_t  ctl,
+    output tev_pkg::tev_cmd_t  cmd,                       // one-cycle pulses
+    input  tev_pkg::tev_stat_t stat,
+    input  logic               viol_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  viol_rpt_t          viol,                      // only the code is counted here
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tev_pkg::link_ev_t  link_ev   [Cfg.NumLinks],
+    input  tev_pkg::tev_evt_t  events,
+    output logic               irq
+);
+
+  import tev_pkg::*;
+
+  localparam int unsigned DataWidth = 32;
+  localparam int unsigned WordBytes = 4;
+  localparam int unsigned CountWidth = 32;  // wrapping counters
+  localparam int unsigned SaturatingWidth = 16;  // violation and link counters
+  localparam int unsigned LinkEvents = $bits(link_ev_t);
+  localparam int unsigned LinkErrShift = 5;  // 32 bytes per link in LINK_ERR
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+
+  typedef logic [ApbAddrWidth-1:0] addr_t;
+  typedef logic [DataWidth-1:0] data_t;
+
+  // ADDRESS MAP
+  localparam addr_t AddrId = 'h000;
+  localparam addr_t AddrVersion = 'h004;
+  localparam addr_t AddrCtrl = 'h008;
+  localparam addr_t AddrCmd = 'h00C;
+  localparam addr_t AddrLinkReset = 'h010;
+  localparam addr_t AddrLinkEn = 'h014;
+  localparam addr_t AddrOrbitLen = 'h018;
+  localparam addr_t AddrL1Window = 'h01C;
+  localparam addr_t AddrL1Timeout = 'h020;
+  localparam addr_t AddrL2Window = 'h024;
+  localparam addr_t AddrL2Timeout = 'h028;
+  localparam addr_t AddrLinkTimeout = 'h02C;
+  localparam addr_t AddrReactionTime = 'h030;
+  localparam addr_t AddrReserve = 'h034;
+  localparam addr_t AddrHaltMask = 'h038;
+  localparam addr_t AddrStatus = 'h040;
+  localparam addr_t AddrSlots = 'h044;
+  localparam addr_t AddrPages = 'h048;
+  localparam addr_t AddrIrqStatus = 'h04C;
+  localparam addr_t AddrIrqEnable = 'h050;
+  localparam addr_t AddrDtTotal = 'h060;
+  localparam addr_t AddrDtCause = 'h064;  // one word per busy cause
+  localparam addr_t AddrRunCycles = 'h078;
+  localparam addr_t AddrL0WhileBusy = 'h07C;
+  localparam addr_t AddrAcqLast = 'h080;
+  localparam addr_t AddrAcqMax = 'h084;
+  localparam addr_t AddrRdoLast = 'h088;
+  localparam addr_t AddrRdoMax = 'h08C;
+  localparam addr_t AddrEventsRead = 'h090;
+  localparam addr_t AddrEventsDiscarded = 'h094;
+  localparam addr_t AddrViolCount = 'h100;
+  localparam addr_t AddrLinkCap = 'h200;
+  localparam addr_t AddrBcOffset = 'h240;
+  localparam addr_t AddrLinkErr = 'h300;
+
+  // FIXED VALUES
+  localparam data_t IdValue = 32'h5445_5642;
+  localparam data_t VersionValue = 32'h0001_0000;
+
+  // FIELDS
+  localparam int unsigned CtrlRunEn = 0;
+  localparam int unsigned CtrlForceBusy = 1;
+  localparam int unsigned CmdHaltClear = 0;
+  localparam int unsigned CmdBuilderReset = 1;
+  localparam int unsigned CmdCounterClear = 2;
+  localparam int unsigned WindowMaxLsb = 16;
+  localparam int unsigned ReservePageLsb = 16;
+  localparam int unsigned HalfWidth = 16;
+
+  typedef enum int unsigned {
+    IRQ_VIOLATION          = 0,
+    IRQ_LINK_ERROR         = 1,
+    IRQ_HALT               = 2,
+    IRQ_BUILDER_RESET_DONE = 3,
+    IRQ_LINK_RESET_DONE    = 4
+  } irq_bit_e;
+
+  localparam int unsigned NumIrqBits = 5;
+  typedef logic [NumIrqBits-1:0] irq_bits_t;
+
+  // RESET VALUES
+  function automatic tev_ctl_t ctl_reset_value();
+    tev_ctl_t value;
+    value = '0;
+    value.link_en = link_mask_t'((1 << NumLinks) - 1);
+    value.orbit_len = 12'd3564;
+    value.l1_win_max = 16'd400;
+    value.l1_timeout = 16'd520;
+    value.l2_win_max = 16'd1600;
+    value.l2_timeout = 16'd4000;
+    value.link_timeout = 16'd2000;
+    value.reaction_time = 16'd40;
+    value.slot_reserve = 4'd1;
+    value.page_reserve = 10'd96;
+    for (int link = 0; link < NumLinks; link++) begin
+      value.cap[link] = 12'd1024;
+    end
+    return value;
+  endfunction
+
+  localparam tev_ctl_t CtlReset = ctl_reset_value();
+
+  function automatic logic in_window(addr_t addr, addr_t base, int unsigned words);
+    return addr >= base && addr < base + addr_t'(WordBytes * words);
+  endfunction
+
+  // COUNTERS
+  logic                       counter_clear;
+  logic [     CountWidth-1:0] busy_cycles;
+  logic [     CountWidth-1:0] cause_cycles     [NumBusyCauses];
+  logic [     CountWidth-1:0] run_cycles;
+  logic [     CountWidth-1:0] l0_while_busy;
+  logic [     CountWidth-1:0] events_read;
+  logic [     CountWidth-1:0] events_discarded;
+  logic [      HalfWidth-1:0] acq_last;
+  logic [      HalfWidth-1:0] acq_max;
+  logic [      HalfWidth-1:0] rdo_last;
+  logic [      HalfWidth-1:0] rdo_max;
+  logic [SaturatingWidth-1:0] viol_count       [ NumViolCodes];
+  logic [SaturatingWidth-1:0] link_err         [     NumLinks] [LinkEvents];
+
+  tev_counters #(
+      .Cfg            (Cfg),
+      .CountWidth     (CountWidth),
+      .SaturatingWidth(SaturatingWidth)
+  ) u_counters (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (counter_clear),
+      .run_en          (ctl.run_en),
+      .busy            (stat.busy),
+      .busy_causes     (stat.busy_causes),
+      .viol_valid      (viol_valid),
+      .viol_code       (viol.code),
+      .link_ev         (link_ev),
+      .events          (events),
+      .busy_cycles     (busy_cycles),
+      .cause_cycles    (cause_cycles),
+      .run_cycles      (run_cycles),
+      .l0_while_busy   (l0_while_busy),
+      .events_read     (events_read),
+      .events_discarded(events_discarded),
+      .acq_last        (acq_last),
+      .acq_max         (acq_max),
+      .rdo_last        (rdo_last),
+      .rdo_max         (rdo_max),
+      .viol_count      (viol_count),
+      .link_err        (link_err)
+  );
+
+  // DECODE
+  addr_t           address;
+  data_t           write_data;
+  logic      [2:0] cause_index;
+  link_id_t        link_err_link;
+  logic      [2:0] link_err_kind;
+  link_id_t        link_index;  // LINK_CAP and BC_OFFSET
+  irq_bits_t       irq_status;
+  irq_bits_t       irq_enable;
+  data_t           status_word;
+  data_t           pages_word;
+  data_t           read_data;
+  logic            mapped;
+  logic            read_only;
+  logic            locked_register;
+  logic            cap_register;
+  logic            bc_offset_register;
+
+  assign address = apb_req.paddr;
+  assign write_data = apb_req.pwdata;
+  assign cause_index = 3'((address - AddrDtCause) >> 2);
+  assign link_err_link = link_id_t'((address - AddrLinkErr) >> LinkErrShift);
+  assign link_err_kind = 3'((address - AddrLinkErr) >> 2);
+  assign link_index = address[2+:LinkIdWidth];
+
+  assign status_word = {
+    4'h0,
+    stat.link_reset_active,
+    5'h00,
+    stat.builder_reset_active,
+    stat.builder_idle,
+    stat.busy_causes,
+    stat.busy,
+    stat.halted,
+    stat.run_idle,
+    stat.fill_done
+  };
+
+  assign pages_word = {HalfWidth'($signed(stat.avail_pages)), HalfWidth'(stat.free_pages)};
+
+  always_comb begin
+    read_data = '0;
+    mapped = 1'b1;
+    read_only = 1'b1;
+    locked_register = 1'b0;
+    cap_register = 1'b0;
+    bc_offset_register = 1'b0;
+    if (address[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (in_window(address, AddrDtCause, NumBusyCauses)) begin
+      read_data = cause_cycles[cause_index];
+    end else if (in_window(address, AddrViolCount, NumViolCodes)) begin
+      read_data = DataWidth'(viol_count[address[5:2]]);
+    end else if (in_window(address, AddrLinkCap, NumLinks)) begin
+      read_only = 1'b0;
+      locked_register = 1'b1;
+      cap_register = 1'b1;
+      read_data = DataWidth'(ctl.cap[link_index]);
+    end else if (in_window(address, AddrBcOffset, NumLinks)) begin
+      read_only = 1'b0;
+      locked_register = 1'b1;
+      bc_offset_register = 1'b1;
+      read_data = DataWidth'(ctl.bc_offset[link_index]);
+    end else if (in_window(address, AddrLinkErr, NumLinks * LinkEvents)) begin
+      read_data = DataWidth'(link_err[link_err_link][link_err_kind]);
+    end else begin
+      unique case (address)
+        AddrId: read_data = IdValue;
+        AddrVersion: read_data = VersionValue;
+        AddrCtrl: begin
+          read_only = 1'b0;
+          read_data[CtrlRunEn] = ctl.run_en;
+          read_data[CtrlForceBusy] = ctl.force_busy;
+        end
+        AddrCmd, AddrLinkReset: read_only = 1'b0;
+        AddrLinkEn: begin
+          read_only = 1'b0;
+          read_data = DataWidth'(ctl.link_en);
+        end
+        AddrOrbitLen: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = DataWidth'(ctl.orbit_len);
+        end
+        AddrL1Window: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = {ctl.l1_win_max, ctl.l1_win_min};
+        end
+        AddrL1Timeout: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = DataWidth'(ctl.l1_timeout);
+        end
+        AddrL2Window: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = {ctl.l2_win_max, ctl.l2_win_min};
+        end
+        AddrL2Timeout: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = DataWidth'(ctl.l2_timeout);
+        end
+        AddrLinkTimeout: begin
+          read_only = 1'b0;
+          locked_register = 1'b1;
+          read_data = DataWidth'(ctl.link_timeout);
+        end
+        AddrReactionTime: begin
+          read_only = 1'b0;
+          read_data = DataWidth'(ctl.reaction_time);
+        end
+        AddrReserve: begin
+          read_only = 1'b0;
+          read_data[ReservePageLsb+:PageCountWidth] = ctl.page_reserve;
+          read_data[0+:SlotWidth+1] = ctl.slot_reserve;
+        end
+        AddrHaltMask: begin
+          read_only = 1'b0;
+          read_data = DataWidth'(ctl.halt_mask);
+        end
+        AddrStatus: read_data = status_word;
+        AddrSlots: read_data = DataWidth'(stat.free_slots);
+        AddrPages: read_data = pages_word;
+        AddrIrqStatus: begin
+          read_only = 1'b0;
+          read_data = DataWidth'(irq_status);
+        end
+        AddrIrqEnable: begin
+          read_only = 1'b0;
+          read_data = DataWidth'(irq_enable);
+        end
+        AddrDtTotal: read_data = busy_cycles;
+        AddrRunCycles: read_data = run_cycles;
+        AddrL0WhileBusy: read_data = l0_while_busy;
+        AddrAcqLast: read_data = DataWidth'(acq_last);
+        AddrAcqMax: read_data = DataWidth'(acq_max);
+        AddrRdoLast: read_data = DataWidth'(rdo_last);
+        AddrRdoMax: read_data = DataWidth'(rdo_max);
+        AddrEventsRead: read_data = events_read;
+        AddrEventsDiscarded: read_data = events_discarded;
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // ACCESS CHECK
+  logic ready;
+  logic access;
+  logic locked;
+  logic cap_in_range;
+  logic write_refused;
+  logic slave_error;
+  logic write_enable;
+
+  assign access = apb_req.psel && apb_req.penable;
+  assign locked = ctl.run_en || !stat.run_idle;
+  assign cap_in_range = write_data >= data_t'(1) && write_data <= data_t'(Cfg.MaxCapWords);
+  assign write_refused = apb_req.pstrb != 4'b1111
+                      || read_only
+                      || (locked_register && locked)
+                      || (cap_register && !cap_in_range);
+  assign slave_error = !mapped || (apb_req.pwrite && write_refused);
+  assign write_enable = access && apb_req.pwrite && !slave_error;
+
+  // PREADY is low only in reset, so an access phase outside reset has no wait state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign apb_rsp.prdata  = read_data;
+  assign apb_rsp.pready  = ready;
+  assign apb_rsp.pslverr = access && slave_error;
+
+  // CONFIGURATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl <= CtlReset;
+    end else if (write_enable) begin
+      if (cap_register) begin
+        ctl.cap[link_index] <= sec_len_t'(write_data);
+      end
+      if (bc_offset_register) begin
+        ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
+      end
+      unique case (address)
+        AddrCtrl: begin
+          ctl.run_en <= write_data[CtrlRunEn];
+          ctl.force_busy <= write_data[CtrlForceBusy];
+        end
+        AddrLinkEn: ctl.link_en[NumLinks-1:0] <= write_data[NumLinks-1:0];
+        AddrOrbitLen: ctl.orbit_len <= bc_cnt_t'(write_data);
+        AddrL1Window: begin
+          ctl.l1_win_min <= write_data[TimeWidth-1:0];
+          ctl.l1_win_max <= write_data[WindowMaxLsb+:TimeWidth];
+        end
+        AddrL1Timeout: ctl.l1_timeout <= write_data[TimeWidth-1:0];
+        AddrL2Window: begin
+          ctl.l2_win_min <= write_data[TimeWidth-1:0];
+          ctl.l2_win_max <= write_data[WindowMaxLsb+:TimeWidth];
+        end
+        AddrL2Timeout: ctl.l2_timeout <= write_data[TimeWidth-1:0];
+        AddrLinkTimeout: ctl.link_timeout <= write_data[TimeWidth-1:0];
+        AddrReactionTime: ctl.reaction_time <= write_data[TimeWidth-1:0];
+        AddrReserve: begin
+          ctl.slot_reserve <= write_data[0+:SlotWidth+1];
+          ctl.page_reserve <= write_data[ReservePageLsb+:PageCountWidth];
+        end
+        AddrHaltMask: ctl.halt_mask <= write_data[NumViolCodes-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // COMMANDS
+  logic command_write;
+  logic link_reset_write;
+
+  assign command_write = write_enable && address == AddrCmd;
+  assign link_reset_write = write_enable && address == AddrLinkReset;
+  assign counter_clear = command_write && write_data[CmdCounterClear];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd <= '0;
+    end else begin
+      cmd.halt_clear <= command_write && write_data[CmdHaltClear];
+      cmd.builder_reset <= command_write && write_data[CmdBuilderReset];
+      cmd.link_reset[NumLinks-1:0] <= link_reset_write ? write_data[NumLinks-1:0] : '0;
+    end
+  end
+
+  // INTERRUPT SOURCES
+  logic                     halted_previous;
+  logic                     builder_reset_previous;
+  logic      [NumLinks-1:0] link_reset_previous;
+  logic      [NumLinks-1:0] link_error;
+  irq_bits_t                irq_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted_previous <= 1'b0;
+      builder_reset_previous <= 1'b0;
+      link_reset_previous <= '0;
+    end else begin
+      halted_previous <= stat.halted;
+      builder_reset_previous <= stat.builder_reset_active;
+      link_reset_previous <= stat.link_reset_active[NumLinks-1:0];
+    end
+  end
+
+  // Section pulses are counted but are not errors.
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link_error
+    assign link_error[link] = |(link_ev[link] & ~link_ev_t'(1 << LINK_EV_SECTION));
+  end
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_VIOLATION] = viol_valid;
+    irq_set[IRQ_LINK_ERROR] = |link_error;
+    irq_set[IRQ_HALT] = stat.halted && !halted_previous;
+    irq_set[IRQ_BUILDER_RESET_DONE] = builder_reset_previous && !stat.builder_reset_active;
+    irq_set[IRQ_LINK_RESET_DONE] = |(link_reset_previous & ~stat.link_reset_active[NumLinks-1:0]);
+  end
+
+  // INTERRUPT
+  // irq is computed from the next register values, so it changes in the same cycle
+  // as IRQ_STATUS and IRQ_ENABLE and still leaves from a flop.
+  irq_bits_t irq_status_next;
+  irq_bits_t irq_enable_next;
+  irq_bits_t irq_clear;
+
+  assign irq_clear = (write_enable && address == AddrIrqStatus) ? write_data[NumIrqBits-1:0] : '0;
+  assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
+  assign irq_enable_next = (write_enable && address == AddrIrqEnable)
+                         ? write_data[NumIrqBits-1:0] : irq_enable;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      irq <= 1'b0;
+    end else begin
+      irq_status <= irq_status_next;
+      irq_enable <= irq_enable_next;
+      irq <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  // ASSERTIONS
+  // Yosys reads only single-expression assertions, so these are left out of synthesis.
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic tev_ctl_t locked_field_mask();
+    tev_ctl_t mask;
+    mask = '0;
+    mask.orbit_len = '1;
+    mask.l1_win_min = '1;
+    mask.l1_win_max = '1;
+    mask.l1_timeout = '1;
+    mask.l2_win_min = '1;
+    mask.l2_win_max = '1;
+    mask.l2_timeout = '1;
+    mask.link_timeout = '1;
+    mask.cap = '1;
+    mask.bc_offset = '1;
+    return mask;
+  endfunction
+
+  localparam tev_ctl_t LockedFields = locked_field_mask();
+
+  logic                      setup;
+  logic [$bits(apb_req)-2:0] request_fields;  // every request field but PENABLE
+
+  assign setup = apb_req.psel && !apb_req.penable;
+  assign request_fields = {
+    apb_req.psel, apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_req.pprot
+  };
+
+  assert property (access |-> $past(setup) || $past(access && !ready))
+  else $error("tev_regs: access phase without a setup phase");
+
+  assert property (setup |=> access)
+  else $error("tev_regs: setup phase not followed by an access phase");
+
+  assert property (access |-> $stable(request_fields))
+  else $error("tev_regs: request changed between setup and access phase");
+
+  assert property (apb_rsp.pslverr |-> access)
+  else $error("tev_regs: PSLVERR outside an access phase");
+
+  assert property (irq == |(irq_status & irq_enable))
+  else $error("tev_regs: irq differs from IRQ_STATUS & IRQ_ENABLE");
+
+  assert property (|cmd |=> !(|cmd))
+  else $error("tev_regs: command longer than one cycle");
+
+  assert property (!$stable(ctl & LockedFields) |-> $past(!ctl.run_en && stat.run_idle))
+  else $error("tev_regs: locked register changed while running or not idle");
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_cap_check
+    assert property (ctl.cap[link] != 0 && 32'(ctl.cap[link]) <= Cfg.MaxCapWords)
+    else $error("tev_regs: cap of link %0d out of range", link);
+  end
+`endif
+
+endmodule
