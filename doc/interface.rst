@@ -396,6 +396,19 @@ and, if its bit is set in ``HALT_MASK``, halts the run.
      - kind 5 to 7
      - dropped
 
+A message gets at most one report. An L0 is reported as the first that applies of
+L0_NO_RES, L0_BUSY and EVT_SEQUENCE, and a taken L0 still carries both of its trigger
+status bits. BAD_TYPE is checked before CLUSTER. A timeout is reported with kind 0
+and the counters of the event that timed out, in a later cycle with no other report.
+
+A decision is matched by its event counter, and its bunch and orbit counters are
+compared with the matched event only. A MISMATCH changes nothing, and older events
+do not time out because of it. An event times out in the first cycle in which its age
+in bunches reaches the timeout, and a decision that arrives in that cycle finds it
+timed out (an L1 decision is then an ORPHAN, an L2 decision a DUPLICATE). Windows
+include both limits. The link deadline is seen by the links from the cycle after the
+age since L1A reaches ``LINK_TIMEOUT``.
+
 An L0 that is refused or dropped has no event. Its later decisions are orphans and
 its link data is stray. The first L0 after reset or after ``RUN_EN`` rises is never
 an EVT_SEQUENCE violation. A halt holds ``busy`` with cause *halt* until software
@@ -691,7 +704,7 @@ claims of events in flight were computed from them.
      - ACQ_LAST
      - RO
      - 0
-     - cycles from L1A to the last section close of the last event
+     - cycles from L1A to the last section close, of the event last handed to the builder
    * - 0x084
      - ACQ_MAX
      - RO

@@ -13,3 +13,7 @@ rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
 rtl/tev_counters.sv
 rtl/tev_regs.sv
+rtl/tev_trig_rx.sv
+rtl/tev_busy.sv
+rtl/tev_mec.sv
+rtl/tev_ctrl.sv

@@ -388,6 +388,17 @@ module tb_mem;
         void'(next_checked.pop_front());
       end
 
+      // Reads never delay a line FIFO holding three or more lines
+      if (rd_valid && rd_ready) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          if (wr_valid[link] && fifo_level[link] >= 3 &&
+              ((int'(wr_req[link].page) + int'(wr_req[link].line)) % Cfg.NumBanks) ==
+              ((int'(rd_req.page) + int'(rd_req.line)) % Cfg.NumBanks)) begin
+            fail($sformatf("read granted over link %0d holding %0d lines", link, fifo_level[link]));
+          end
+        end
+      end
+
       // Line reads
       if (rd_valid && rd_ready) begin
         index = int'(rd_req.page) * PageLines + int'(rd_req.line);

@@ -1,0 +1,8 @@
+rtl/tev_pkg.sv
+rtl/common/tev_fifo.sv
+rtl/tev_trig_rx.sv
+rtl/tev_mec.sv
+rtl/tev_busy.sv
+rtl/tev_ctrl.sv
+dv/ctrl/tb_ctrl_model.sv
+dv/ctrl/tb_ctrl.sv

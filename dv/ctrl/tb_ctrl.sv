@@ -1,0 +1,1341 @@
+// Unit testbench of tev_ctrl with link, page, descriptor-store and builder models.
+module tb_ctrl;
+
+  import tev_pkg::*;
+
+  localparam tev_cfg_t Cfg = TevCfgDefault;
+  localparam int NumLinks = Cfg.NumLinks;
+  localparam int NumSlots = Cfg.NumSlots;
+  localparam int OrbitLen = 3564;
+  localparam int FillCycles = 12;
+
+  // CLOCK, RESET AND DUT SIGNALS
+  logic                            clk = 1'b0;
+  logic                            rst_n = 1'b0;
+  logic                            bc_strobe = 1'b0;
+  logic                            trig_valid = 1'b0;
+  trig_msg_t                       trig_msg = '0;
+  tev_ctl_t                        ctl;
+  logic                            halt_clear = 1'b0;
+  logic                            recovery_active = 1'b0;
+  logic                            busy;
+  busy_causes_t                    busy_causes;
+  logic                            halted;
+  logic                            run_idle;
+  logic         [     SlotWidth:0] free_slots;
+  logic         [PageCountWidth:0] avail_pages;
+  logic                            viol_valid;
+  viol_rpt_t                       viol;
+  tev_evt_t                        events;
+  link_exp_t                       link_exp               [NumLinks];
+  logic         [    NumLinks-1:0] link_adv = '0;
+  logic         [    NumLinks-1:0] sec_done_valid = '0;
+  sec_done_t                       sec_done               [NumLinks];
+  logic                            trig_wr_valid;
+  trig_wr_t                        trig_wr;
+  logic                            trig_wr_ready = 1'b0;
+  logic                            fill_done = 1'b0;
+  page_count_t                     free_count = '0;
+  logic                            page_pop = 1'b0;
+  logic                            page_push = 1'b0;
+  logic                            cmd_valid;
+  bld_cmd_t                        cmd;
+  logic                            cmd_ready = 1'b0;
+  logic                            ack_valid = 1'b0;
+  bld_ack_t                        ack = '0;
+
+  always #5 clk = ~clk;
+
+  tev_ctrl #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bc_strobe      (bc_strobe),
+      .trig_valid     (trig_valid),
+      .trig_msg       (trig_msg),
+      .ctl            (ctl),
+      .halt_clear     (halt_clear),
+      .recovery_active(recovery_active),
+      .busy           (busy),
+      .busy_causes    (busy_causes),
+      .halted         (halted),
+      .run_idle       (run_idle),
+      .free_slots     (free_slots),
+      .avail_pages    (avail_pages),
+      .viol_valid     (viol_valid),
+      .viol           (viol),
+      .events         (events),
+      .link_exp       (link_exp),
+      .link_adv       (link_adv),
+      .sec_done_valid (sec_done_valid),
+      .sec_done       (sec_done),
+      .trig_wr_valid  (trig_wr_valid),
+      .trig_wr        (trig_wr),
+      .trig_wr_ready  (trig_wr_ready),
+      .fill_done      (fill_done),
+      .free_count     (free_count),
+      .page_pop       (page_pop),
+      .page_push      (page_push),
+      .cmd_valid      (cmd_valid),
+      .cmd            (cmd),
+      .cmd_ready      (cmd_ready),
+      .ack_valid      (ack_valid),
+      .ack            (ack)
+  );
+
+  tb_ctrl_model #(
+      .Cfg(Cfg)
+  ) u_model (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bc_strobe      (bc_strobe),
+      .trig_valid     (trig_valid),
+      .trig_msg       (trig_msg),
+      .ctl            (ctl),
+      .halt_clear     (halt_clear),
+      .recovery_active(recovery_active),
+      .link_adv       (link_adv),
+      .sec_done_valid (sec_done_valid),
+      .sec_done       (sec_done),
+      .trig_wr_ready  (trig_wr_ready),
+      .fill_done      (fill_done),
+      .free_count     (free_count),
+      .page_pop       (page_pop),
+      .page_push      (page_push),
+      .cmd_ready      (cmd_ready),
+      .ack_valid      (ack_valid),
+      .ack            (ack)
+  );
+
+  // TEST STATE
+  string       test_name;
+  string       test;
+  int unsigned seed;
+  longint      cycle;
+  longint      watchdog_limit;
+  bunch_time_t tb_now;
+  longint      bunches;  // bunch count that does not wrap
+  int          free_init;
+
+  // model knobs
+  int          adv_delay_max;
+  int          slow_link;  // this link sometimes misses the link deadline
+  int          slow_delay_max;
+  bit          close_hold;  // links keep their closes
+  bit          pages_unused;  // sections use no page of their claim
+  int          close_delay_max;
+  int          pop_pct;
+  int          push_pct;
+  int          wr_ready_pct;
+  int          cmd_ready_pct;
+  int          bld_delay_max;
+
+  task automatic fail(input string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tb_now <= '0;
+    else if (bc_strobe) tb_now <= tb_now + 1'b1;
+  end
+
+  always @(posedge clk) if (bc_strobe) bunches <= bunches + 1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_limit) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // LINK, PAGE, DESCRIPTOR-STORE AND BUILDER MODELS
+  typedef struct {
+    int slot;
+    int pops;
+    int ret;
+    int delay;
+  } close_t;
+
+  typedef struct {
+    int slot;
+    bit discard;
+    int pages;
+    int delay;
+  } bld_job_t;
+
+  typedef struct {
+    bit           discard;
+    int           slot;
+    evt_cnt_t     evt;
+    link_mask_t   mask;
+    trig_status_t status;
+  } cmd_log_t;
+
+  close_t    close_q   [NumLinks] [$];
+  int        adv_wait  [NumLinks];
+  int        slot_pages[NumSlots];
+  bld_job_t  jobs      [       $];
+  trig_rec_t desc_rec  [NumSlots];
+  cmd_log_t  cmd_log   [       $];
+  viol_rpt_t viol_log  [       $];
+  longint    viol_bunch[       $];
+  int        pop_next;
+  bit        models_on;
+
+  function automatic int claim_of_link(int l);
+    return (int'(ctl.cap[l]) + WordsPerPage - 1) / WordsPerPage;
+  endfunction
+
+  function automatic bit chance(int pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic int pick(int max);
+    return (max <= 0) ? 0 : int'($urandom % (max + 1));
+  endfunction
+
+  task automatic clear_models();
+    for (int l = 0; l < NumLinks; l++) begin
+      close_q[l].delete();
+      adv_wait[l] = -1;
+    end
+    for (int s = 0; s < NumSlots; s++) slot_pages[s] = 0;
+    jobs.delete();
+    pop_next = 0;
+    link_adv = '0;
+    sec_done_valid = '0;
+    for (int l = 0; l < NumLinks; l++) sec_done[l] = '0;
+    page_pop = 0;
+    page_push = 0;
+    trig_wr_ready = 0;
+    cmd_ready = 0;
+    ack_valid = 0;
+    ack = '0;
+  endtask
+
+  // free list count, registered like the allocator's
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count <= page_count_t'(free_init);
+    end else begin
+      if (int'(free_count) - int'(page_pop) + int'(page_push) < 0) fail("free count negative");
+      free_count <= page_count_t'(int'(free_count) - int'(page_pop) + int'(page_push));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      clear_models();
+    end else if (models_on) begin
+      // links advance and queue their closes
+      for (int l = 0; l < NumLinks; l++) begin
+        link_adv[l] = 0;
+        sec_done_valid[l] = 0;
+        if (link_exp[l].valid) begin
+          if (adv_wait[l] < 0) begin
+            adv_wait[l] = (l == slow_link && chance(20)) ? pick(slow_delay_max) :
+                pick(adv_delay_max);
+          end
+          if (adv_wait[l] == 0) begin
+            close_t job;
+            int claim;
+            claim = link_exp[l].enabled ? claim_of_link(l) : 0;
+            job.slot = int'(link_exp[l].slot);
+            job.pops = pick(pages_unused ? 0 : claim);
+            job.ret = claim - job.pops;
+            job.delay = pick(close_delay_max);
+            slot_pages[job.slot] += job.pops;
+            close_q[l].push_back(job);
+            link_adv[l] = 1;
+            adv_wait[l] = -1;
+          end else begin
+            adv_wait[l]--;
+          end
+        end
+      end
+
+      // one refill grant a cycle
+      page_pop = 0;
+      if (chance(pop_pct)) begin
+        for (int i = 0; i < NumLinks; i++) begin
+          int l;
+          l = (pop_next + i) % NumLinks;
+          if (!page_pop && close_q[l].size() > 0 && close_q[l][0].pops > 0) begin
+            page_pop = 1;
+            close_q[l][0].pops--;
+            pop_next = (l + 1) % NumLinks;
+          end
+        end
+      end
+
+      // closes after their pages
+      for (int l = 0; l < NumLinks; l++) begin
+        if (!close_hold && close_q[l].size() > 0 && close_q[l][0].pops == 0) begin
+          if (close_q[l][0].delay == 0) begin
+            sec_done_valid[l] = 1;
+            sec_done[l].slot = slot_t'(close_q[l][0].slot);
+            sec_done[l].claim_return = claim_t'(close_q[l][0].ret);
+            void'(close_q[l].pop_front());
+          end else begin
+            close_q[l][0].delay--;
+          end
+        end
+      end
+
+      // descriptor store
+      trig_wr_ready = chance(wr_ready_pct);
+      if (trig_wr_valid && trig_wr_ready) desc_rec[trig_wr.slot] = trig_wr.rec;
+
+      // builder: pages back, readouts in order, discards may overtake
+      page_push = 0;
+      ack_valid = 0;
+      begin
+        int first_readout;
+        int eligible[$];
+        first_readout = -1;
+        eligible.delete();
+        foreach (jobs[i]) if (first_readout < 0 && !jobs[i].discard) first_readout = i;
+        if (chance(push_pct)) begin
+          foreach (jobs[i]) begin
+            if (!page_push && jobs[i].pages > 0 && (jobs[i].discard || i == first_readout)) begin
+              page_push = 1;
+              jobs[i].pages--;
+            end
+          end
+        end
+        foreach (jobs[i]) begin
+          if (jobs[i].pages == 0 && jobs[i].delay == 0 && (jobs[i].discard || i == first_readout)) begin
+            eligible.push_back(i);
+          end
+        end
+        if (eligible.size() > 0) begin
+          int k;
+          k = eligible[$urandom%eligible.size()];
+          ack_valid = 1;
+          ack.slot = slot_t'(jobs[k].slot);
+          jobs.delete(k);
+        end
+        foreach (jobs[i]) if (jobs[i].delay > 0) jobs[i].delay--;
+      end
+
+      // builder commands
+      cmd_ready = chance(cmd_ready_pct);
+      if (cmd_valid && cmd_ready) begin
+        bld_job_t job;
+        cmd_log_t entry;
+        job.slot = int'(cmd.slot);
+        job.discard = cmd.op == BLD_DISCARD;
+        job.pages = slot_pages[cmd.slot];
+        job.delay = pick(bld_delay_max);
+        slot_pages[cmd.slot] = 0;
+        jobs.push_back(job);
+        entry.discard = job.discard;
+        entry.slot = job.slot;
+        entry.evt = desc_rec[cmd.slot].evt;
+        entry.mask = cmd.link_mask;
+        entry.status = cmd.status;
+        cmd_log.push_back(entry);
+      end
+    end
+    bc_strobe = rst_n ? ~bc_strobe : 1'b0;
+  end
+
+  // CYCLE CHECK AGAINST THE MODEL
+  task automatic compare(input string what, input logic [255:0] got, input logic [255:0] want);
+    if (got !== want) begin
+      fail($sformatf("cycle %0d %s: got %0h, expected %0h", cycle, what, got, want));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      compare("busy", 256'(busy), 256'(u_model.busy));
+      compare("busy_causes", 256'(busy_causes), 256'(u_model.causes));
+      compare("halted", 256'(halted), 256'(u_model.halted));
+      compare("run_idle", 256'(run_idle), 256'(u_model.exp_run_idle));
+      compare("free_slots", 256'(free_slots), 256'(u_model.free_slots));
+      if (int'(free_count) < u_model.outstanding) begin
+        fail($sformatf(
+             "cycle %0d: %0d pages free, %0d claimed", cycle, free_count, u_model.outstanding));
+      end
+      compare("avail_pages", 256'(avail_pages),
+              256'(unsigned'((PageCountWidth + 1)'(int'(free_count) - u_model.outstanding))));
+      compare("viol_valid", 256'(viol_valid), 256'(u_model.viol_valid));
+      if (viol_valid) begin
+        compare("viol", 256'(viol), 256'(u_model.viol));
+        viol_log.push_back(viol);
+        viol_bunch.push_back(bunches);
+      end
+      compare("events.l0_busy", 256'(events.l0_busy), 256'(u_model.events.l0_busy));
+      compare("events.acq_done", 256'(events.acq_done), 256'(u_model.events.acq_done));
+      compare("events.rdo_done", 256'(events.rdo_done), 256'(u_model.events.rdo_done));
+      compare("events.evt_read", 256'(events.evt_read), 256'(u_model.events.evt_read));
+      compare("events.evt_discarded", 256'(events.evt_discarded),
+              256'(u_model.events.evt_discarded));
+      if (events.acq_done) begin
+        compare("events.acq_cycles", 256'(events.acq_cycles), 256'(u_model.events.acq_cycles));
+      end
+      if (events.rdo_done) begin
+        compare("events.rdo_cycles", 256'(events.rdo_cycles), 256'(u_model.events.rdo_cycles));
+      end
+      compare("trig_wr_valid", 256'(trig_wr_valid), 256'(u_model.exp_trig_wr_valid));
+      if (trig_wr_valid) compare("trig_wr", 256'(trig_wr), 256'(u_model.exp_trig_wr));
+      compare("cmd_valid", 256'(cmd_valid), 256'(u_model.exp_cmd_valid));
+      if (cmd_valid) compare("cmd", 256'(cmd), 256'(u_model.exp_cmd));
+      for (int l = 0; l < NumLinks; l++) begin
+        link_exp_t got;
+        link_exp_t want;
+        got  = link_exp[l];
+        want = u_model.exp_link[l];
+        compare($sformatf("link_exp[%0d].valid", l), 256'(got.valid), 256'(want.valid));
+        if (got.valid) begin
+          if (!got.next_valid) begin
+            got.next_evt = '0;
+            got.next_bc  = '0;
+          end
+          compare($sformatf("link_exp[%0d]", l), 256'(got), 256'(want));
+        end
+      end
+    end
+  end
+
+  // TRIGGER MESSAGES
+  function automatic bc_cnt_t bc_of(evt_cnt_t evt);
+    return bc_cnt_t'(int'(evt) % OrbitLen);
+  endfunction
+
+  function automatic orbit_cnt_t orbit_of(evt_cnt_t evt);
+    return orbit_cnt_t'(int'(evt) / OrbitLen + 32'h100);
+  endfunction
+
+  function automatic trig_msg_t make_msg(input logic [2:0] kind, input evt_cnt_t evt);
+    trig_msg_t msg;
+    msg.kind = kind;
+    msg.evt = evt;
+    msg.bc = bc_of(evt);
+    msg.orbit = orbit_of(evt);
+    msg.classes = {4'(evt), 32'(evt * 3), 32'(evt * 5), 32'(evt * 7)};
+    msg.cluster = cluster_t'(1 + int'(evt) % 8);
+    return msg;
+  endfunction
+
+  // Drives one message for the coming rising edge and returns the bunch time it sees.
+  task automatic send_msg(input trig_msg_t msg, output bunch_time_t when);
+    trig_valid = 1'b1;
+    trig_msg = msg;
+    when = tb_now;
+    @(negedge clk);
+    #1;
+    trig_valid = 1'b0;
+  endtask
+
+  task automatic send(input logic [2:0] kind, input evt_cnt_t evt);
+    bunch_time_t when;
+    send_msg(make_msg(kind, evt), when);
+  endtask
+
+  task automatic send_t(input logic [2:0] kind, input evt_cnt_t evt, output bunch_time_t when);
+    send_msg(make_msg(kind, evt), when);
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_strobes(input int strobes);
+    bunch_time_t start;
+    start = tb_now;
+    while (bunch_time_t'(tb_now - start) < bunch_time_t'(strobes)) idle(1);
+  endtask
+
+  task automatic wait_age(input bunch_time_t origin, input int age);
+    while (bunch_time_t'(tb_now - origin) < bunch_time_t'(age)) idle(1);
+    if (bunch_time_t'(tb_now - origin) != bunch_time_t'(age)) fail("wait_age overshot");
+  endtask
+
+  task automatic send_at(input logic [2:0] kind, input evt_cnt_t evt, input bunch_time_t origin,
+                         input int age);
+    wait_age(origin, age);
+    send(kind, evt);
+  endtask
+
+  // EXPECTATIONS
+  typedef struct {
+    logic [3:0] code;
+    evt_cnt_t   evt;
+  } viol_exp_t;
+
+  function automatic viol_exp_t v(input logic [3:0] code, input evt_cnt_t evt);
+    viol_exp_t e;
+    e.code = code;
+    e.evt  = evt;
+    return e;
+  endfunction
+
+  task automatic settle();
+    idle(4);
+  endtask
+
+  task automatic check_viols(input string step, input viol_exp_t want[$]);
+    string got_text;
+    got_text = "";
+    foreach (viol_log[i])
+      got_text = {got_text, $sformatf(" %0d/%0h", viol_log[i].code, viol_log[i].evt)};
+    if (viol_log.size() != want.size()) begin
+      fail($sformatf(
+           "%s: %0d reports (%s), expected %0d", step, viol_log.size(), got_text, want.size()));
+    end
+    foreach (want[i]) begin
+      if (viol_log[i].code != want[i].code || viol_log[i].evt != want[i].evt) begin
+        fail($sformatf(
+             "%s: report %0d is %0d/%0h, expected %0d/%0h (all:%s)",
+             step,
+             i,
+             viol_log[i].code,
+             viol_log[i].evt,
+             want[i].code,
+             want[i].evt,
+             got_text
+             ));
+      end
+    end
+    viol_log.delete();
+    viol_bunch.delete();
+  endtask
+
+  typedef struct {
+    bit       discard;
+    evt_cnt_t evt;
+  } cmd_exp_t;
+
+  function automatic cmd_exp_t c(input bit discard, input evt_cnt_t evt);
+    cmd_exp_t e;
+    e.discard = discard;
+    e.evt = evt;
+    return e;
+  endfunction
+
+  task automatic check_cmds(input string step, input cmd_exp_t want[$]);
+    if (cmd_log.size() != want.size()) begin
+      fail($sformatf("%s: %0d commands, expected %0d", step, cmd_log.size(), want.size()));
+    end
+    foreach (want[i]) begin
+      if (cmd_log[i].discard != want[i].discard || cmd_log[i].evt != want[i].evt) begin
+        fail($sformatf(
+             "%s: command %0d is %s %0h, expected %s %0h",
+             step,
+             i,
+             cmd_log[i].discard ? "discard" : "readout",
+             cmd_log[i].evt,
+             want[i].discard ? "discard" : "readout",
+             want[i].evt
+             ));
+      end
+    end
+    cmd_log.delete();
+  endtask
+
+  // Waits until every event has left the block and every model is empty.
+  task automatic drain(input int limit);
+    int waited;
+    bit quiet;
+    waited = 0;
+    do begin
+      idle(1);
+      waited++;
+      quiet = run_idle && jobs.size() == 0 && !viol_valid && !cmd_valid && !trig_wr_valid;
+      for (int l = 0; l < NumLinks; l++) if (close_q[l].size() > 0) quiet = 0;
+      for (int s = 0; s < NumSlots; s++) if (u_model.slot[s].report_wait) quiet = 0;
+      if (waited > limit) fail("drain did not finish");
+    end while (!quiet);
+    idle(2);
+    if (int'(free_count) != free_init) fail($sformatf("free count %0d after drain", free_count));
+    if (avail_pages != (PageCountWidth + 1)'(free_init)) fail("available pages wrong after drain");
+    if (free_slots != (SlotWidth + 1)'(NumSlots)) fail("slots not all free after drain");
+  endtask
+
+  // CONFIGURATION AND RESET
+  task automatic set_defaults();
+    ctl = '0;
+    ctl.run_en = 1'b1;
+    ctl.link_en = '1;
+    ctl.orbit_len = bc_cnt_t'(OrbitLen);
+    ctl.l1_win_min = 4;
+    ctl.l1_win_max = 30;
+    ctl.l1_timeout = 40;
+    ctl.l2_win_min = 10;
+    ctl.l2_win_max = 150;
+    ctl.l2_timeout = 200;
+    ctl.link_timeout = 100;
+    ctl.reaction_time = 4;
+    ctl.slot_reserve = 1;
+    ctl.page_reserve = 24;
+    ctl.halt_mask = '0;
+    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = 256;
+    free_init = 488;
+    adv_delay_max = 6;
+    slow_link = -1;
+    slow_delay_max = 0;
+    close_hold = 0;
+    pages_unused = 0;
+    close_delay_max = 6;
+    pop_pct = 80;
+    push_pct = 80;
+    wr_ready_pct = 80;
+    cmd_ready_pct = 70;
+    bld_delay_max = 10;
+  endtask
+
+  // Resets the block and the models; fill_done rises FillCycles later.
+  task automatic reset_block();
+    @(negedge clk);
+    rst_n = 1'b0;
+    trig_valid = 1'b0;
+    halt_clear = 1'b0;
+    fill_done = 1'b0;
+    models_on = 1'b0;
+    viol_log.delete();
+    viol_bunch.delete();
+    cmd_log.delete();
+    idle(3);
+    rst_n = 1'b1;
+    models_on = 1'b1;
+  endtask
+
+  task automatic fill();
+    idle(FillCycles);
+    fill_done = 1'b1;
+    idle(1);
+  endtask
+
+  task automatic expect_busy(input string step, input bit want, input int cause);
+    if (busy !== want) fail($sformatf("%s: busy %0b, expected %0b", step, busy, want));
+    if (cause >= 0 && busy_causes[cause] !== want) begin
+      fail($sformatf("%s: busy cause %0d is %0b", step, cause, busy_causes[cause]));
+    end
+  endtask
+
+  // SCHEDULED MESSAGES
+  typedef struct {
+    longint    due;
+    trig_msg_t msg;
+  } plan_t;
+
+  plan_t plan[$];
+
+  task automatic plan_at(input longint due, input trig_msg_t msg);
+    plan_t entry;
+    int pos;
+    entry.due = due;
+    entry.msg = msg;
+    pos = plan.size();
+    while (pos > 0 && plan[pos-1].due > due) pos--;
+    plan.insert(pos, entry);
+  endtask
+
+  // Sends due messages, one a cycle, until the plan is empty or the cycle limit.
+  task automatic run_plan(input longint stop_cycle);
+    while (plan.size() > 0 && cycle < stop_cycle) begin
+      if (plan[0].due <= bunches) begin
+        bunch_time_t when;
+        plan_t entry;
+        entry = plan.pop_front();
+        send_msg(entry.msg, when);
+      end else begin
+        idle(1);
+      end
+    end
+  endtask
+
+  task automatic send_bc(input logic [2:0] kind, input evt_cnt_t evt, input bc_cnt_t bc,
+                         input orbit_cnt_t orbit, output bunch_time_t when);
+    trig_msg_t msg;
+    msg = make_msg(kind, evt);
+    msg.bc = bc;
+    msg.orbit = orbit;
+    send_msg(msg, when);
+  endtask
+
+  // EVERY VIOLATION CODE
+  task automatic test_viol_codes();
+    bunch_time_t t100;
+    bunch_time_t t105;
+    bunch_time_t t106;
+    bunch_time_t when;
+    trig_msg_t   msg;
+
+    msg = make_msg(3'd5, 24'h50);
+    send_msg(msg, when);
+    msg = make_msg(TRIG_L0, 24'h51);
+    msg.cluster = 0;
+    send_msg(msg, when);
+    msg = make_msg(TRIG_L1A, 24'h52);
+    msg.cluster = 9;
+    send_msg(msg, when);
+    settle();
+    check_viols("type and cluster",
+                '{v(VIOL_BAD_TYPE, 24'h50), v(VIOL_CLUSTER, 24'h51), v(VIOL_CLUSTER, 24'h52)});
+
+    // the refused L0 is no previous L0, so 100 is not checked
+    send_t(TRIG_L0, 100, t100);
+    send_t(TRIG_L0, 105, t105);
+    send(TRIG_L1A, 100);
+    settle();
+    check_viols("sequence and early L1", '{v(VIOL_EVT_SEQUENCE, 105), v(VIOL_L1_WINDOW, 100)});
+
+    msg = make_msg(TRIG_L1A, 105);
+    msg.bc = msg.bc + 1'b1;
+    send_msg(msg, when);
+    msg = make_msg(TRIG_L1A, 105);
+    msg.orbit = msg.orbit + 1;
+    send_msg(msg, when);
+    send_at(TRIG_L1A, 105, t105, 8);
+    send(TRIG_L1A, 100);
+    send(TRIG_L1A, 999);
+    send_t(TRIG_L0, 106, t106);
+    send(TRIG_L2A, 106);
+    settle();
+    check_viols("mismatch, duplicate, orphan, L2 before L1",
+                '{
+                    v(VIOL_MISMATCH, 105),
+                    v(VIOL_MISMATCH, 105),
+                    v(VIOL_DUPLICATE, 100),
+                    v(VIOL_ORPHAN, 999),
+                    v(VIOL_L2_NOT_L1A, 106)
+                });
+
+    wait_age(t106, 41);
+    settle();
+    check_viols("L1 timeout", '{v(VIOL_L1_TIMEOUT, 106)});
+
+    send_at(TRIG_L2A, 100, t100, 160);
+    wait_age(t105, 201);
+    drain(4000);
+    check_viols("late L2 and L2 timeout", '{v(VIOL_L2_WINDOW, 100), v(VIOL_L2_TIMEOUT, 105)});
+    check_cmds("readout and discard", '{c(0, 100), c(1, 105)});
+    if (cmd_log.size() != 0) fail("extra commands");
+
+    // busy long enough for an L0 to be a violation
+    ctl.force_busy = 1'b1;
+    idle(1);
+    wait_strobes(int'(ctl.reaction_time) + 2);
+    send_t(TRIG_L0, 107, t100);
+    ctl.force_busy = 1'b0;
+    send_at(TRIG_L1R, 107, t100, 5);
+    settle();
+    check_viols("L0 while busy", '{v(VIOL_L0_BUSY, 107)});
+
+    // nine L0s for eight slots: the last one is refused
+    wr_ready_pct = 100;
+    idle(2);
+    for (int k = 0; k < 9; k++) send(TRIG_L0, evt_cnt_t'(108 + k));
+    settle();
+    check_viols("no slot", '{v(VIOL_L0_NO_RES, 116)});
+    drain(4000);
+    check_viols("timeouts of the filled slots",
+                '{
+                    v(VIOL_L1_TIMEOUT, 108),
+                    v(VIOL_L1_TIMEOUT, 109),
+                    v(VIOL_L1_TIMEOUT, 110),
+                    v(VIOL_L1_TIMEOUT, 111),
+                    v(VIOL_L1_TIMEOUT, 112),
+                    v(VIOL_L1_TIMEOUT, 113),
+                    v(VIOL_L1_TIMEOUT, 114),
+                    v(VIOL_L1_TIMEOUT, 115)
+                });
+  endtask
+
+  // INTERLEAVED SEQUENCES
+  task automatic test_interleave();
+    bunch_time_t t[9];
+
+    send_t(TRIG_L0, 1, t[1]);
+    wait_strobes(1);
+    send_t(TRIG_L0, 2, t[2]);
+    send_at(TRIG_L1A, 1, t[1], 8);
+    send_at(TRIG_L1A, 2, t[2], 8);
+    send_at(TRIG_L2R, 1, t[1], 40);
+    send_at(TRIG_L2A, 2, t[2], 40);
+    drain(4000);
+    check_viols("L0 L0 L1A L1A L2R L2A", '{});
+    check_cmds("L0 L0 L1A L1A L2R L2A", '{c(1, 1), c(0, 2)});
+
+    send_t(TRIG_L0, 3, t[3]);
+    wait_strobes(1);
+    send_t(TRIG_L0, 4, t[4]);
+    wait_strobes(1);
+    send_t(TRIG_L0, 5, t[5]);
+    send_at(TRIG_L1A, 3, t[3], 8);
+    send_at(TRIG_L1R, 4, t[4], 8);
+    send_at(TRIG_L1A, 5, t[5], 8);
+    send_at(TRIG_L2R, 3, t[3], 40);
+    send_at(TRIG_L2A, 5, t[5], 40);
+    drain(4000);
+    check_viols("with an L1 reject", '{});
+    check_cmds("with an L1 reject", '{c(1, 3), c(0, 5)});
+
+    // the same in consecutive cycles
+    send_t(TRIG_L0, 6, t[6]);
+    send_t(TRIG_L0, 7, t[7]);
+    send_t(TRIG_L0, 8, t[8]);
+    wait_age(t[8], 6);
+    send(TRIG_L1A, 6);
+    send(TRIG_L1A, 7);
+    send(TRIG_L1R, 8);
+    wait_age(t[8], 20);
+    send(TRIG_L2A, 6);
+    send(TRIG_L2R, 7);
+    drain(4000);
+    check_viols("back to back", '{});
+    check_cmds("back to back", '{c(0, 6), c(1, 7)});
+  endtask
+
+  // TIMEOUTS RACING LATE DECISIONS
+  task automatic test_timeout_race();
+    bunch_time_t t20;
+    bunch_time_t t21;
+    bunch_time_t t22;
+
+    send_t(TRIG_L0, 20, t20);
+    send_t(TRIG_L0, 21, t21);
+    send_at(TRIG_L1A, 20, t20, int'(ctl.l1_timeout) - 1);
+    send_at(TRIG_L1A, 21, t21, int'(ctl.l1_timeout));
+    settle();
+    check_viols("L1 at and before the timeout",
+                '{v(VIOL_L1_WINDOW, 20), v(VIOL_ORPHAN, 21), v(VIOL_L1_TIMEOUT, 21)});
+
+    send_t(TRIG_L0, 22, t22);
+    send_at(TRIG_L1A, 22, t22, 10);
+    send_at(TRIG_L2A, 20, t20, int'(ctl.l2_timeout));
+    send_at(TRIG_L2A, 22, t22, int'(ctl.l2_timeout) - 1);
+    drain(4000);
+    check_viols("L2 at and before the timeout",
+                '{v(VIOL_DUPLICATE, 20), v(VIOL_L2_TIMEOUT, 20), v(VIOL_L2_WINDOW, 22)});
+    check_cmds("L2 at and before the timeout", '{c(1, 20), c(0, 22)});
+
+    send(TRIG_L2R, 20);
+    send(TRIG_L1A, 21);
+    settle();
+    check_viols("decisions after the events ended", '{v(VIOL_ORPHAN, 20), v(VIOL_ORPHAN, 21)});
+  endtask
+
+  // DUPLICATES AND ORPHANS
+  task automatic test_dup_orphan();
+    bunch_time_t t30;
+    bunch_time_t t31;
+    bunch_time_t t32;
+
+    send_t(TRIG_L0, 30, t30);
+    send_at(TRIG_L1A, 30, t30, 8);
+    send(TRIG_L1A, 30);
+    send(TRIG_L1R, 30);
+    send_at(TRIG_L2A, 30, t30, 20);
+    send(TRIG_L2A, 30);
+    send(TRIG_L2R, 30);
+    send(TRIG_L1A, 24'h777);
+    send(TRIG_L2A, 24'h778);
+    settle();
+    check_viols("duplicates and orphans",
+                '{
+                    v(VIOL_DUPLICATE, 30),
+                    v(VIOL_DUPLICATE, 30),
+                    v(VIOL_DUPLICATE, 30),
+                    v(VIOL_DUPLICATE, 30),
+                    v(VIOL_ORPHAN, 24'h777),
+                    v(VIOL_ORPHAN, 24'h778)
+                });
+
+    send_t(TRIG_L0, 31, t31);
+    send_at(TRIG_L2A, 31, t31, 5);
+    send_at(TRIG_L1R, 31, t31, 6);
+    send_at(TRIG_L2A, 31, t31, 7);
+    send_t(TRIG_L0, 32, t32);
+    wait_age(t32, int'(ctl.l1_timeout) + 1);
+    send(TRIG_L2A, 32);
+    drain(4000);
+    check_viols(
+        "L2 accept never L1-accepted",
+        '{v(VIOL_L2_NOT_L1A, 31), v(VIOL_ORPHAN, 31), v(VIOL_L1_TIMEOUT, 32), v(VIOL_ORPHAN, 32)});
+    check_cmds("duplicates and orphans", '{c(0, 30)});
+  endtask
+
+  // ONE LOST DECISION COSTS ONE EVENT
+  task automatic test_lost_decision();
+    longint start;
+    longint time41;
+    longint at;
+
+    start = bunches + 2;
+    for (int k = 0; k < 8; k++) begin
+      evt_cnt_t evt;
+      evt = evt_cnt_t'(40 + k);
+      plan_at(start + 12 * k, make_msg(TRIG_L0, evt));
+      if (evt != 41) plan_at(start + 12 * k + 25, make_msg(TRIG_L1A, evt));
+      // the trigger still sends the L2 of 41, an orphan by then
+      if (evt != 44) plan_at(start + 12 * k + 60, make_msg(TRIG_L2A, evt));
+    end
+    time41 = start + 12;
+    run_plan(cycle + 20000);
+    drain(4000);
+    at = (viol_bunch.size() > 0) ? viol_bunch[0] : 0;
+    check_viols("lost L1A and lost L2A",
+                '{v(VIOL_L1_TIMEOUT, 41), v(VIOL_ORPHAN, 41), v(VIOL_L2_TIMEOUT, 44)});
+    check_cmds("lost L1A and lost L2A",
+               '{c(0, 40), c(0, 42), c(0, 43), c(1, 44), c(0, 45), c(0, 46), c(0, 47)});
+
+    // the L1A of 42 timed out 41 at once, well before its own deadline
+    if (at - time41 >= longint'(ctl.l1_timeout)) begin
+      fail($sformatf("L1 timeout of 41 reported %0d bunches after its L0", at - time41));
+    end
+  endtask
+
+  // COUNTER WRAPS
+  task automatic test_wrap();
+    bunch_time_t when;
+    bunch_time_t t2;
+    bunch_time_t t3;
+    evt_cnt_t    evts [4];
+    bc_cnt_t     bcs  [4];
+
+    evts = '{24'hFFFFFE, 24'hFFFFFF, 24'h000000, 24'h000001};
+    bcs  = '{12'(OrbitLen - 2), 12'(OrbitLen - 1), 12'd0, 12'd1};
+    for (int k = 0; k < 4; k++) begin
+      send_bc(TRIG_L0, evts[k], bcs[k], (k < 2) ? 32'hFFFF_FFFF : 32'h0, when);
+      wait_strobes(1);
+    end
+    wait_strobes(8);
+    for (int k = 0; k < 4; k++)
+      send_bc(TRIG_L1A, evts[k], bcs[k], (k < 2) ? 32'hFFFF_FFFF : 32'h0, when);
+    wait_strobes(20);
+    for (int k = 0; k < 4; k++)
+      send_bc(TRIG_L2A, evts[k], bcs[k], (k < 2) ? 32'hFFFF_FFFF : 32'h0, when);
+    drain(4000);
+    check_viols("event counter wrap", '{});
+    check_cmds("event counter wrap", '{c(0, evts[0]), c(0, evts[1]), c(0, evts[2]), c(0, evts[3])});
+
+    // bunch time base wrap
+    while (tb_now != 16'hFFF0) idle(1);
+    send_t(TRIG_L0, 2, t2);
+    wait_strobes(4);
+    send_t(TRIG_L0, 3, t3);
+    send_at(TRIG_L1A, 2, t2, 20);
+    send_at(TRIG_L2A, 2, t2, 60);
+    drain(4000);
+    check_viols("time base wrap", '{v(VIOL_L1_TIMEOUT, 3)});
+    check_cmds("time base wrap", '{c(0, 2)});
+  endtask
+
+  // SLOT THRESHOLD
+  task automatic test_busy_slot();
+    bunch_time_t t0;
+
+    ctl.l1_timeout = 1000;
+    ctl.l1_win_max = 900;
+    wr_ready_pct   = 100;
+    idle(2);
+    expect_busy("before", 0, BUSY_SLOT);
+    for (int k = 0; k < 9; k++) begin
+      wait_strobes(1);
+      expect_busy($sformatf("before L0 %0d", k), k >= 7, BUSY_SLOT);
+      send_t(TRIG_L0, evt_cnt_t'(200 + k), t0);
+      expect_busy($sformatf("after L0 %0d", k), k >= 6, BUSY_SLOT);
+    end
+    if (free_slots != 0) fail("the reserve slot was not used");
+    settle();
+    check_viols("slot threshold", '{v(VIOL_L0_NO_RES, 208)});
+
+    for (int k = 0; k < 8; k++) send(TRIG_L1R, evt_cnt_t'(200 + k));
+    settle();
+    expect_busy("after the rejects", 0, BUSY_SLOT);
+    drain(4000);
+    check_viols("rejects", '{});
+    check_cmds("rejects", '{});
+  endtask
+
+  // PAGE THRESHOLD
+  task automatic run_page_threshold(input int free_pages, input int busy_after, input int taken);
+    bunch_time_t t0;
+
+    free_init = free_pages;
+    ctl.l1_timeout = 1000;
+    ctl.l1_win_max = 900;
+    reset_block();
+    fill();
+    wr_ready_pct = 100;
+    idle(2);
+    expect_busy("before", 0, BUSY_PAGE);
+    for (int k = 0; k < 5; k++) begin
+      wait_strobes(1);
+      send_t(TRIG_L0, evt_cnt_t'(300 + k), t0);
+      expect_busy($sformatf("after L0 %0d with %0d pages", k, free_pages), k >= busy_after,
+                  BUSY_PAGE);
+    end
+    settle();
+    begin
+      viol_exp_t refused [$];
+      cmd_exp_t  readouts[$];
+      for (int k = taken; k < 5; k++) refused.push_back(v(VIOL_L0_NO_RES, evt_cnt_t'(300 + k)));
+      for (int k = 0; k < taken; k++) readouts.push_back(c(0, evt_cnt_t'(300 + k)));
+      check_viols("page threshold", refused);
+      if (avail_pages != (PageCountWidth + 1)'(free_pages - taken * 24)) fail("available pages");
+
+      for (int k = 0; k < taken; k++) send(TRIG_L1A, evt_cnt_t'(300 + k));
+      wait_strobes(12);
+      for (int k = 0; k < taken; k++) send(TRIG_L2A, evt_cnt_t'(300 + k));
+      drain(8000);
+      check_viols("page threshold readout", '{});
+      check_cmds("page threshold readout", readouts);
+    end
+  endtask
+
+  task automatic test_busy_page();
+    run_page_threshold(100, 2, 4);
+    // available pages reach claim plus reserve exactly: not yet busy
+    run_page_threshold(96, 2, 4);
+    run_page_threshold(97, 2, 4);
+    run_page_threshold(95, 1, 3);
+  endtask
+
+  // TRIGGER REACTION TIME
+  task automatic test_reaction();
+    bunch_time_t rise;
+    bunch_time_t t0;
+
+    ctl.reaction_time = 6;
+    ctl.l1_timeout = 3000;
+    ctl.l1_win_max = 2000;
+    wr_ready_pct = 100;
+    ctl.force_busy = 1'b1;
+    idle(1);
+    if (!busy) fail("forced busy did not rise");
+    rise = tb_now;
+    wait_age(rise, 6);
+    send_t(TRIG_L0, 400, t0);
+    wait_age(rise, 7);
+    send_t(TRIG_L0, 401, t0);
+    settle();
+    check_viols("reaction time", '{v(VIOL_L0_BUSY, 401)});
+
+    ctl.halt_mask[VIOL_L0_BUSY] = 1'b1;
+    send_t(TRIG_L0, 402, t0);
+    if (!halted || !busy_causes[BUSY_HALT]) fail("L0 while busy did not halt");
+    settle();
+    check_viols("halting L0 while busy", '{v(VIOL_L0_BUSY, 402)});
+    ctl.force_busy = 1'b0;
+    halt_clear = 1'b1;
+    idle(1);
+    halt_clear = 1'b0;
+    if (halted) fail("halt not cleared");
+    idle(1);
+    if (busy) fail("busy after the halt clear");
+
+    // a slot-threshold episode: the L0s inside the reaction time neither report nor halt
+    for (int k = 0; k < 5; k++) begin
+      wait_strobes(1);
+      send(TRIG_L0, evt_cnt_t'(403 + k));
+    end
+    if (free_slots != 0 || halted) fail("absorbed L0 halted the run");
+    settle();
+    check_viols("absorbed by the reserve", '{});
+    for (int k = 0; k < 8; k++) send(TRIG_L1R, evt_cnt_t'(400 + k));
+    drain(4000);
+    check_viols("reaction cleanup", '{});
+  endtask
+
+  // HALT AND CLEAR
+  task automatic test_halt();
+    bunch_time_t t0;
+
+    ctl.halt_mask[VIOL_ORPHAN] = 1'b1;
+    halt_clear = 1'b1;
+    idle(1);
+    halt_clear = 1'b0;
+    if (halted) fail("halted without a violation");
+
+    send(TRIG_L1A, 24'h500);
+    if (!halted || !busy || !busy_causes[BUSY_HALT]) fail("orphan did not halt");
+
+    // messages are processed during a halt
+    send_t(TRIG_L0, 24'h501, t0);
+    send_at(TRIG_L1A, 24'h501, t0, 8);
+    send_at(TRIG_L2A, 24'h501, t0, 20);
+    drain(4000);
+    if (!halted) fail("halt ended by itself");
+    check_cmds("readout during a halt", '{c(0, 24'h501)});
+
+    halt_clear = 1'b1;
+    idle(1);
+    halt_clear = 1'b0;
+    if (halted || busy_causes[BUSY_HALT]) fail("halt clear ignored");
+    idle(1);
+    if (busy) fail("busy after the halt clear");
+
+    // a halting report in the cycle of the clear keeps the halt
+    halt_clear = 1'b1;
+    send(TRIG_L2A, 24'h502);
+    halt_clear = 1'b0;
+    if (!halted) fail("clear in the cycle of a halting report ended the halt");
+    halt_clear = 1'b1;
+    idle(1);
+    halt_clear = 1'b0;
+    if (halted) fail("second clear ignored");
+    settle();
+    check_viols("halt", '{v(VIOL_ORPHAN, 24'h500), v(VIOL_ORPHAN, 24'h502)});
+  endtask
+
+  // SAME-CYCLE CLAIM RETURNS
+  // Twelve closes return a whole claim in the cycle of an L0 that only fits with it.
+  task automatic test_same_cycle();
+    bunch_time_t t0;
+    bunch_time_t t802;
+
+    free_init = 60;
+    ctl.page_reserve = 0;
+    ctl.reaction_time = 200;
+    reset_block();
+    fill();
+    wr_ready_pct = 100;
+    close_delay_max = 0;
+    pages_unused = 1;
+    close_hold = 1;
+    send_t(TRIG_L0, 800, t0);
+    send(TRIG_L0, 801);
+    send_at(TRIG_L1A, 800, t0, 6);
+    idle(20);
+    for (int l = 0; l < NumLinks; l++) begin
+      if (close_q[l].size() != 1) fail("links did not advance over 800");
+    end
+    if (avail_pages != 12) fail("available pages before the closes");
+    close_hold = 0;
+    idle(1);
+    if (sec_done_valid != '1) fail("closes not in one cycle");
+    send_t(TRIG_L0, 802, t802);
+    if (!trig_wr_valid || trig_wr.rec.evt != 802)
+      fail("L0 not taken with the returns of its cycle");
+    if (avail_pages != 12) fail("available pages after the closes and the L0");
+    send(TRIG_L1R, 801);
+    send_at(TRIG_L1R, 802, t802, 6);
+    send(TRIG_L2R, 800);
+    drain(4000);
+    check_viols("same-cycle returns", '{});
+    check_cmds("same-cycle returns", '{c(1, 800)});
+  endtask
+
+  // RANDOM TRAFFIC
+  // Fixed trigger latencies keep decisions in L0 order; the faults break it now and then.
+  task automatic plan_random(input int events, input int first_evt);
+    longint   due;
+    evt_cnt_t evt;
+    int       spacing;
+    int       base1;
+    int       base2;
+    due = bunches + 2;
+    evt = evt_cnt_t'(first_evt);
+    base1 = 6 + pick(20);
+    base2 = base1 + 20 + pick(100);
+    // about six events in flight, or an overload now and then
+    spacing = chance(30) ? 4 : base2 / 3;
+    for (int n = 0; n < events; n++) begin
+      trig_msg_t msg;
+      int lat1;
+      int lat2;
+      int roll;
+      due += longint'(pick(spacing)) + 1;
+      roll = pick(99);
+      msg  = make_msg(TRIG_L0, evt);
+      if (roll < 2) msg.cluster = 0;
+      else if (roll < 4) msg.evt = evt + 1;
+      else if (roll < 5) msg.kind = 3'd6;
+      plan_at(due, msg);
+
+      lat1 = base1 + pick(1);
+      roll = pick(99);
+      if (roll < 3) lat1 = int'(ctl.l1_timeout) + pick(4);
+      else if (roll < 5) lat1 = pick(3);
+      else if (roll < 7) lat1 = 4 + pick(26);
+      msg = make_msg(chance(80) ? TRIG_L1A : TRIG_L1R, evt);
+      if (roll >= 7 && roll < 10) begin
+        // lost
+      end else begin
+        if (roll >= 10 && roll < 12) msg.bc = msg.bc ^ 12'h1;
+        plan_at(due + longint'(lat1), msg);
+        if (roll >= 12 && roll < 15) plan_at(due + longint'(lat1) + longint'(pick(20)) + 1, msg);
+      end
+
+      lat2 = base2 + pick(1);
+      roll = pick(99);
+      if (roll < 2) lat2 = int'(ctl.l2_timeout) + pick(4);
+      else if (roll < 4) lat2 = lat1 + 8 + pick(120);
+      msg = make_msg(chance(75) ? TRIG_L2A : TRIG_L2R, evt);
+      if (roll >= 4 && roll < 7) begin
+        // lost
+      end else begin
+        if (roll >= 7 && roll < 9) msg.orbit = msg.orbit + 1;
+        plan_at(due + longint'(lat2), msg);
+        if (roll >= 9 && roll < 12) plan_at(due + longint'(lat2) + longint'(pick(30)), msg);
+      end
+      if (chance(3)) begin
+        plan_at(due + longint'(pick(50)), make_msg(TRIG_L1A, evt_cnt_t'(32'hC00000 + n)));
+      end
+      if (chance(2)) plan_at(due + longint'(pick(50)), make_msg(3'd7, evt));
+      evt = evt + 1'b1;
+    end
+  endtask
+
+  task automatic randomize_knobs();
+    adv_delay_max = pick(12);
+    slow_link = chance(50) ? pick(NumLinks - 1) : -1;
+    slow_delay_max = 2 * int'(ctl.link_timeout) + 100;
+    close_delay_max = pick(12);
+    pop_pct = 30 + pick(70);
+    push_pct = 30 + pick(70);
+    wr_ready_pct = 20 + pick(80);
+    cmd_ready_pct = 20 + pick(80);
+    bld_delay_max = pick(40);
+  endtask
+
+  // Random config of locked registers, only while idle after reset.
+  task automatic randomize_config();
+    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = sec_len_t'(1 + pick(511));
+    ctl.reaction_time = bunch_time_t'(pick(10));
+    ctl.slot_reserve = (SlotWidth + 1)'(pick(2));
+    ctl.page_reserve = page_count_t'(pick(60));
+    ctl.link_timeout = bunch_time_t'(20 + pick(100));
+    free_init = 120 + pick(368);
+  endtask
+
+  task automatic random_side_inputs(input longint stop_cycle);
+    while (cycle < stop_cycle && plan.size() > 0) begin
+      idle(1 + pick(200));
+      if (chance(20)) begin
+        recovery_active = 1'b1;
+        idle(1 + pick(30));
+        recovery_active = 1'b0;
+      end
+      if (chance(10)) begin
+        ctl.force_busy = 1'b1;
+        idle(1 + pick(30));
+        ctl.force_busy = 1'b0;
+      end
+      if (chance(20)) ctl.link_en = link_mask_t'($urandom);
+      if (chance(10)) begin
+        halt_clear = 1'b1;
+        idle(1);
+        halt_clear = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    randomize_config();
+    ctl.halt_mask = 16'h0;
+    ctl.halt_mask[VIOL_MISMATCH] = chance(50);
+    reset_block();
+    fill();
+    for (int round = 0; round < 6; round++) begin
+      randomize_knobs();
+      plan_random(300, round * 400);
+      fork
+        run_plan(cycle + 200000);
+        random_side_inputs(cycle + 200000);
+      join
+      if (plan.size() != 0) fail("plan not finished");
+      ctl.link_en = '1;
+      drain(20000);
+      halt_clear = 1'b1;
+      idle(1);
+      halt_clear = 1'b0;
+      viol_log.delete();
+      cmd_log.delete();
+    end
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset();
+    bunch_time_t t0;
+    for (int round = 0; round < 4; round++) begin
+      randomize_knobs();
+      plan_random(200, round * 300);
+      run_plan(cycle + longint'(pick(2000)) + 200);
+      plan.delete();
+      reset_block();
+      // first cycle after reset: ignored while the free list fills
+      send(TRIG_L0, 24'h600);
+      if (trig_wr_valid || viol_valid) fail("message taken in the first cycle after reset");
+      idle(FillCycles - 1);
+      fill_done = 1'b1;
+      send_t(TRIG_L0, 24'h601, t0);
+      if (!trig_wr_valid) fail("first L0 after the fill not taken");
+      send_at(TRIG_L1A, 24'h601, t0, 8);
+      send_at(TRIG_L2A, 24'h601, t0, 20);
+      drain(8000);
+      // busy was forced through the fill for longer than the reaction time
+      check_viols("after reset", '{v(VIOL_L0_BUSY, 24'h601)});
+      check_cmds("after reset", '{c(0, 24'h601)});
+    end
+  endtask
+
+  // RUN IDLE
+  task automatic test_run_idle();
+    bunch_time_t t0;
+
+    if (!run_idle) fail("not idle after reset");
+    send_t(TRIG_L0, 700, t0);
+    if (run_idle) fail("idle with an event waiting for L1");
+    send_at(TRIG_L1R, 700, t0, 5);
+    if (!run_idle) fail("not idle after the L1 reject returned the claim");
+
+    send_t(TRIG_L0, 701, t0);
+    send_at(TRIG_L1A, 701, t0, 5);
+    ctl.run_en = 1'b0;
+    send(TRIG_L2A, 701);
+    settle();
+    check_viols("message while stopped", '{});
+    if (run_idle) fail("idle with an event in flight");
+    ctl.run_en = 1'b1;
+    wait_age(t0, int'(ctl.l2_timeout) + 1);
+    drain(4000);
+    check_viols("timeout while stopped", '{v(VIOL_L2_TIMEOUT, 701)});
+    check_cmds("timeout while stopped", '{c(1, 701)});
+    if (!run_idle) fail("not idle after drain");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "ctrl";
+    if (!$value$plusargs("TEST=%s", test)) test = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    bunches = 0;
+    watchdog_limit = 400000;
+    models_on = 1'b0;
+    set_defaults();
+    clear_models();
+    reset_block();
+    fill();
+    case (test)
+      "viol_codes": test_viol_codes();
+      "interleave": test_interleave();
+      "timeout_race": test_timeout_race();
+      "dup_orphan": test_dup_orphan();
+      "lost_decision": test_lost_decision();
+      "wrap": test_wrap();
+      "busy_slot": test_busy_slot();
+      "busy_page": test_busy_page();
+      "reaction": test_reaction();
+      "halt": test_halt();
+      "reset": test_reset();
+      "run_idle": test_run_idle();
+      "same_cycle": test_same_cycle();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

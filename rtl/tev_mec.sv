@@ -1,0 +1,491 @@
+// Multi-event controller: slots, ordered event queue, expected events and builder commands.
+module tev_mec #(
+    parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
+    parameter type trig_msg_t = tev_pkg::trig_msg_t,
+    parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type sec_done_t = tev_pkg::sec_done_t,
+    parameter type trig_wr_t = tev_pkg::trig_wr_t,
+    parameter type bld_cmd_t = tev_pkg::bld_cmd_t,
+    parameter type bld_ack_t = tev_pkg::bld_ack_t,
+    localparam int unsigned NumSlots = Cfg.NumSlots,
+    localparam int unsigned NumLinks = Cfg.NumLinks
+) (
+    input logic clk,
+    input logic rst_n,
+    // only the link enables and the link timeout are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tev_pkg::tev_ctl_t ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input tev_pkg::bunch_time_t now,
+    input tev_pkg::evt_cnt_t slot_evt[NumSlots],
+    input tev_pkg::bc_cnt_t slot_bc[NumSlots],
+    // trigger side
+    input logic l0_take,
+    input tev_pkg::slot_t l0_slot,
+    input tev_pkg::trig_status_t l0_status,
+    // the message kind is not part of the trigger record
+    /* verilator lint_off UNUSEDSIGNAL */
+    input trig_msg_t l0_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic l0_while_busy,
+    input tev_pkg::slot_t decision_slot,
+    input logic l1_accept,
+    input logic l1_window,
+    input logic [NumSlots-1:0] l1_drop,
+    input logic l2_window,
+    input logic [NumSlots-1:0] l2_decide,
+    input logic [NumSlots-1:0] l2_reject,
+    output logic record_ready,
+    // slot states
+    output logic [NumSlots-1:0] slot_free,  // FREE and its trigger record written
+    output logic [NumSlots-1:0] slot_free_next,
+    output logic [NumSlots-1:0] slot_ack_free,
+    output logic [NumSlots-1:0] slot_wait_l1,
+    output logic [NumSlots-1:0] slot_l1_done,
+    output logic [NumSlots-1:0] slot_l2_done,
+    output logic all_free,
+    // links
+    output link_exp_t link_exp[NumLinks],
+    input logic [NumLinks-1:0] link_adv,
+    input logic [NumLinks-1:0] sec_done_valid,
+    input sec_done_t sec_done[NumLinks],
+    // descriptor store
+    output logic trig_wr_valid,
+    output trig_wr_t trig_wr,
+    input logic trig_wr_ready,
+    // builder
+    output logic cmd_valid,
+    output bld_cmd_t cmd,
+    input logic cmd_ready,
+    input logic ack_valid,
+    input bld_ack_t ack,
+    output tev_pkg::tev_evt_t events
+);
+
+  import tev_pkg::*;
+
+  localparam int unsigned IndexWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned PtrWidth = IndexWidth + 1;
+  localparam int unsigned RecordDepth = 2;
+  localparam int unsigned CycleWidth = 16;
+  localparam logic [NumLinks-1:0] AllLinks = '1;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [CycleWidth-1:0] cycles_t;
+
+  typedef enum logic [2:0] {
+    SLOT_FREE    = 3'd0,
+    SLOT_WAIT_L1 = 3'd1,
+    SLOT_ACQUIRE = 3'd2,
+    SLOT_STORED  = 3'd3,
+    SLOT_READOUT = 3'd4,
+    SLOT_DISCARD = 3'd5
+  } slot_state_e;
+
+  if ((NumSlots & (NumSlots - 1)) != 0) begin : gen_slots_check
+    $error("tev_mec: NumSlots must be a power of two");
+  end
+
+  // SLOT STATE
+  slot_state_e                 state                                          [NumSlots];
+  slot_state_e                 state_next                                     [NumSlots];
+  logic         [NumSlots-1:0] decided;
+  logic         [NumSlots-1:0] rejected;
+  logic         [NumSlots-1:0] link_late;  // link deadline passed
+  logic         [NumSlots-1:0] record_wait;  // trigger record not yet written
+  logic         [NumLinks-1:0] closed                                         [NumSlots];
+  logic         [NumLinks-1:0] closed_next                                    [NumSlots];
+  link_mask_t                  link_mask                                      [NumSlots];
+  trig_status_t                status                                         [NumSlots];
+  bunch_time_t                 l1a_time                                       [NumSlots];
+  cycles_t                     cycles                                         [NumSlots];
+
+  // EVENT QUEUE
+  index_t                      queue                                          [NumSlots];
+  ptr_t                        head;
+  ptr_t                        tail;
+  ptr_t                        link_ptr                                       [NumLinks];
+  slot_t                       head_slot;
+  logic                        queue_empty;
+
+  assign queue_empty = head == tail;
+  assign head_slot   = slot_t'(queue[head[IndexWidth-1:0]]);
+
+  // BUILDER COMMAND
+  logic cmd_take;
+  logic ack_readout;
+
+  assign cmd_valid = !queue_empty && state[head_slot] == SLOT_STORED && decided[head_slot];
+  assign cmd_take = cmd_valid && cmd_ready;
+  assign ack_readout = state[ack.slot] == SLOT_READOUT;
+
+  always_comb begin
+    cmd           = '0;
+    cmd.op        = rejected[head_slot] ? BLD_DISCARD : BLD_READOUT;
+    cmd.slot      = head_slot;
+    cmd.link_mask = link_mask[head_slot];
+    cmd.status    = status[head_slot];
+  end
+
+  // TRIGGER RECORDS
+  trig_wr_t record;
+  logic     record_sent;
+
+  always_comb begin
+    record             = '0;
+    record.slot        = l0_slot;
+    record.rec.evt     = l0_msg.evt;
+    record.rec.bc      = l0_msg.bc;
+    record.rec.orbit   = l0_msg.orbit;
+    record.rec.classes = l0_msg.classes;
+    record.rec.cluster = l0_msg.cluster;
+  end
+
+  logic [$clog2(RecordDepth+1)-1:0] record_level;
+
+  tev_fifo #(
+      .Depth (RecordDepth),
+      .data_t(trig_wr_t)
+  ) u_record_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (l0_take),
+      .in_ready (record_ready),
+      .in_data  (record),
+      .out_valid(trig_wr_valid),
+      .out_ready(trig_wr_ready),
+      .out_data (trig_wr),
+      .level    (record_level)
+  );
+
+  assign record_sent = trig_wr_valid && trig_wr_ready;
+
+  // SLOT TRANSITIONS
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      closed_next[s] = closed[s];
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        if (sec_done_valid[l] && sec_done[l].slot == slot_t'(s)) begin
+          closed_next[s][l] = 1'b1;
+        end
+      end
+
+      state_next[s] = state[s];
+      case (state[s])
+        SLOT_WAIT_L1: begin
+          if (l1_accept && decision_slot == slot_t'(s)) begin
+            state_next[s] = SLOT_ACQUIRE;
+          end else if (l1_drop[s]) begin
+            state_next[s] = SLOT_FREE;
+          end
+        end
+        SLOT_ACQUIRE: begin
+          if (closed_next[s] == AllLinks) begin
+            state_next[s] = SLOT_STORED;
+          end
+        end
+        SLOT_STORED: begin
+          if (cmd_take && head_slot == slot_t'(s)) begin
+            state_next[s] = rejected[s] ? SLOT_DISCARD : SLOT_READOUT;
+          end
+        end
+        SLOT_READOUT, SLOT_DISCARD: begin
+          if (ack_valid && ack.slot == slot_t'(s)) begin
+            state_next[s] = SLOT_FREE;
+          end
+        end
+        SLOT_FREE: state_next[s] = state[s];
+        default:   state_next[s] = state[s];
+      endcase
+
+      // a slot acknowledged in this cycle can take the L0 at once
+      if (l0_take && l0_slot == slot_t'(s)) begin
+        state_next[s] = SLOT_WAIT_L1;
+      end
+    end
+  end
+
+  // SLOT REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        state[s]       <= SLOT_FREE;
+        decided[s]     <= 1'b0;
+        rejected[s]    <= 1'b0;
+        link_late[s]   <= 1'b0;
+        record_wait[s] <= 1'b0;
+        closed[s]      <= '0;
+        link_mask[s]   <= '0;
+        status[s]      <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        state[s]  <= state_next[s];
+        closed[s] <= closed_next[s];
+
+        if (record_sent && trig_wr.slot == slot_t'(s)) begin
+          record_wait[s] <= 1'b0;
+        end
+
+        if (l0_take && l0_slot == slot_t'(s)) begin
+          decided[s]     <= 1'b0;
+          rejected[s]    <= 1'b0;
+          link_late[s]   <= 1'b0;
+          record_wait[s] <= 1'b1;
+          closed[s]      <= '0;
+          link_mask[s]   <= ctl.link_en;
+          status[s]      <= l0_status;
+        end
+
+        if (l1_accept && decision_slot == slot_t'(s)) begin
+          status[s][TSTAT_L1_WINDOW] <= l1_window;
+        end
+
+        if (l2_decide[s]) begin
+          decided[s]  <= 1'b1;
+          rejected[s] <= l2_reject[s];
+          if (l2_window && decision_slot == slot_t'(s)) begin
+            status[s][TSTAT_L2_WINDOW] <= 1'b1;
+          end
+        end
+
+        if (state[s] == SLOT_ACQUIRE && (now - l1a_time[s]) >= ctl.link_timeout) begin
+          link_late[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // TIMES
+  // Acquisition cycles count from L1A to the last close and are held until the
+  // command; the same counter then measures command to acknowledge.
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (l1_accept && decision_slot == slot_t'(s)) begin
+        l1a_time[s] <= now;
+        cycles[s]   <= '0;
+      end else if (cmd_take && head_slot == slot_t'(s)) begin
+        cycles[s] <= cycles_t'(1);
+      end else if (state[s] == SLOT_ACQUIRE || state[s] == SLOT_READOUT ||
+                   state[s] == SLOT_DISCARD) begin
+        if (cycles[s] != '1) begin
+          cycles[s] <= cycles[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // QUEUE POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+      tail <= '0;
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        link_ptr[l] <= '0;
+      end
+    end else begin
+      if (l1_accept) begin
+        tail <= tail + 1'b1;
+      end
+      if (cmd_take) begin
+        head <= head + 1'b1;
+      end
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        if (link_adv[l]) begin
+          link_ptr[l] <= link_ptr[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_accept) begin
+      queue[tail[IndexWidth-1:0]] <= index_t'(decision_slot);
+    end
+  end
+
+  // EXPECTED EVENTS
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      ptr_t  next_ptr;
+      slot_t slot;
+      slot_t next_slot;
+      next_ptr               = link_ptr[l] + 1'b1;
+      slot                   = slot_t'(queue[link_ptr[l][IndexWidth-1:0]]);
+      next_slot              = slot_t'(queue[next_ptr[IndexWidth-1:0]]);
+      link_exp[l]            = '0;
+      link_exp[l].valid      = link_ptr[l] != tail;
+      link_exp[l].slot       = slot;
+      link_exp[l].evt        = slot_evt[slot];
+      link_exp[l].bc         = slot_bc[slot];
+      link_exp[l].enabled    = link_mask[slot][l];
+      link_exp[l].timed_out  = link_late[slot];
+      link_exp[l].rejected   = rejected[slot];
+      link_exp[l].next_valid = (link_ptr[l] != tail) && (next_ptr != tail);
+      link_exp[l].next_evt   = slot_evt[next_slot];
+      link_exp[l].next_bc    = slot_bc[next_slot];
+    end
+  end
+
+  // SLOT STATE VECTORS
+  always_comb begin
+    all_free = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_free[s] = state[s] == SLOT_FREE && !record_wait[s];
+      slot_free_next[s] = state_next[s] == SLOT_FREE && !(record_wait[s] &&
+          !(record_sent && trig_wr.slot == slot_t'(s)));
+      slot_ack_free[s] = ack_valid && ack.slot == slot_t'(s);
+      slot_wait_l1[s] = state[s] == SLOT_WAIT_L1;
+      slot_l1_done[s]   = state[s] == SLOT_ACQUIRE || state[s] == SLOT_STORED ||
+          state[s] == SLOT_READOUT || state[s] == SLOT_DISCARD;
+      slot_l2_done[s] = slot_l1_done[s] && decided[s];
+      if (state[s] != SLOT_FREE) begin
+        all_free = 1'b0;
+      end
+    end
+  end
+
+  // EVENT PULSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events <= '0;
+    end else begin
+      events.l0_busy       <= l0_while_busy;
+      events.acq_done      <= cmd_take;
+      events.acq_cycles    <= cycles[head_slot];
+      events.rdo_done      <= ack_valid && ack_readout;
+      events.rdo_cycles    <= cycles[ack.slot];
+      events.evt_read      <= ack_valid && ack_readout;
+      events.evt_discarded <= ack_valid && !ack_readout;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // every slot in L1A order appears exactly once between head and tail
+  logic queue_ok;
+  logic decided_prefix_ok;
+  logic pointers_ok;
+  ptr_t count;
+
+  assign count = tail - head;
+
+  always_comb begin
+    queue_ok          = 1'b1;
+    decided_prefix_ok = 1'b1;
+    pointers_ok       = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      int unsigned seen;
+      seen = 0;
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        if (ptr_t'(i) < count && queue[index_t'(head[IndexWidth-1:0] + index_t'(i))] ==
+            index_t'(s)) begin
+          seen++;
+        end
+      end
+      if (seen != ((state[s] == SLOT_ACQUIRE || state[s] == SLOT_STORED) ? 1 : 0)) begin
+        queue_ok = 1'b0;
+      end
+    end
+    for (int unsigned i = 1; i < NumSlots; i++) begin
+      index_t this_slot;
+      index_t prior_slot;
+      this_slot  = queue[index_t'(head[IndexWidth-1:0]+index_t'(i))];
+      prior_slot = queue[index_t'(head[IndexWidth-1:0]+index_t'(i-1))];
+      if (ptr_t'(i) < count && decided[this_slot] && !decided[prior_slot]) begin
+        decided_prefix_ok = 1'b0;
+      end
+    end
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      if (link_ptr[l] - head > count) begin
+        pointers_ok = 1'b0;
+      end
+    end
+  end
+
+  assert property (queue_ok)
+  else $error("tev_mec: event queue does not hold each acquiring slot exactly once");
+
+  assert property (decided_prefix_ok)
+  else $error("tev_mec: L2 decisions out of queue order");
+
+  assert property (pointers_ok)
+  else $error("tev_mec: link pointer outside the event queue");
+
+  assert property (count <= ptr_t'(NumSlots))
+  else $error("tev_mec: event queue overflow");
+
+  // commands follow L1A order, checked against a count kept beside the queue
+  ptr_t l1a_order [NumSlots];
+  ptr_t l1a_count;
+  ptr_t cmd_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1a_count <= '0;
+      cmd_count <= '0;
+    end else begin
+      if (l1_accept) begin
+        l1a_count <= l1a_count + 1'b1;
+      end
+      if (cmd_take) begin
+        cmd_count <= cmd_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_accept) begin
+      l1a_order[decision_slot] <= l1a_count;
+    end
+  end
+
+  assert property (cmd_valid |-> l1a_order[cmd.slot] == cmd_count)
+  else $error("tev_mec: command out of L1A order");
+
+  for (genvar l = 0; l < NumLinks; l++) begin : gen_link_checks
+    assert property (link_adv[l] |-> link_exp[l].valid)
+    else $error("tev_mec: link %0d advanced past the queue tail", l);
+
+    assert property (sec_done_valid[l] |->
+                     state[sec_done[l].slot] == SLOT_ACQUIRE && !closed[sec_done[l].slot][l])
+    else $error("tev_mec: link %0d closed a slot that is not acquiring, or twice", l);
+
+    assert property (cmd_valid |-> link_ptr[l] != head)
+    else $error("tev_mec: command before link %0d advanced past the event", l);
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_checks
+    assert property (state[s] inside {SLOT_FREE, SLOT_WAIT_L1, SLOT_ACQUIRE, SLOT_STORED,
+                                      SLOT_READOUT, SLOT_DISCARD})
+    else $error("tev_mec: slot %0d in no legal state", s);
+
+    assert property (state[s] inside {SLOT_READOUT, SLOT_DISCARD} |-> decided[s])
+    else $error("tev_mec: slot %0d commanded before its L2 decision", s);
+
+    assert property (l2_decide[s] |-> state[s] inside {SLOT_ACQUIRE, SLOT_STORED} && !decided[s])
+    else $error("tev_mec: L2 decision for slot %0d outside acquisition", s);
+  end
+
+  assert property (l0_take |-> state[l0_slot] == SLOT_FREE || (ack_valid && ack.slot == l0_slot))
+  else $error("tev_mec: L0 given a slot in use");
+
+  assert property (l1_accept |-> state[decision_slot] == SLOT_WAIT_L1)
+  else $error("tev_mec: L1 accept for a slot not waiting for L1");
+
+  assert property (ack_valid |-> state[ack.slot] inside {SLOT_READOUT, SLOT_DISCARD})
+  else $error("tev_mec: acknowledge for a slot without a command");
+
+  assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
+  else $error("tev_mec: command dropped or changed before it was taken");
+
+  assert property (32'(record_level) <= RecordDepth)
+  else $error("tev_mec: trigger record buffer overflow");
+`endif
+
+endmodule

@@ -1,0 +1,481 @@
+// Trigger message checker with the pending L1 and L2 queues and violation reports.
+module tev_trig_rx #(
+    parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
+    parameter type trig_msg_t = tev_pkg::trig_msg_t,
+    parameter type viol_rpt_t = tev_pkg::viol_rpt_t,
+    localparam int unsigned NumSlots = Cfg.NumSlots
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bc_strobe,
+    input logic trig_valid,
+    // the class mask goes to the trigger record only, and the unit uses a part of
+    // the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input trig_msg_t trig_msg,
+    input tev_pkg::tev_ctl_t ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic fill_done,
+    input logic halt_clear,
+    // slot states from tev_mec, registered
+    input logic [NumSlots-1:0] slot_free,
+    input logic [NumSlots-1:0] slot_wait_l1,
+    input logic [NumSlots-1:0] slot_l1_done,  // L1-accepted, in flight
+    input logic [NumSlots-1:0] slot_l2_done,  // L2-decided, in flight
+    input logic [NumSlots-1:0] slot_ack_free,  // acknowledged now
+    // resources
+    input logic pages_ok,  // pages cover the claim
+    input logic record_ready,  // record buffer has room
+    input logic busy,
+    input logic busy_late,  // past the reaction time
+    // slot updates
+    output logic l0_take,
+    output tev_pkg::slot_t l0_slot,
+    output tev_pkg::trig_status_t l0_status,
+    output tev_pkg::slot_t decision_slot,
+    output logic l1_accept,
+    output logic l1_window,  // outside its window
+    output logic [NumSlots-1:0] l1_drop,  // WAIT_L1 to FREE
+    output logic l2_window,
+    output logic [NumSlots-1:0] l2_decide,
+    output logic [NumSlots-1:0] l2_reject,
+    output logic [NumSlots-1:0] report_wait_next,  // report not sent
+    output logic l0_while_busy,
+    // per-slot trigger counters and time base
+    output tev_pkg::evt_cnt_t slot_evt[NumSlots],
+    output tev_pkg::bc_cnt_t slot_bc[NumSlots],
+    output tev_pkg::bunch_time_t now,
+    // reports
+    output logic viol_valid,
+    output viol_rpt_t viol,
+    output logic halted,
+    output logic halt_next
+);
+
+  import tev_pkg::*;
+
+  localparam int unsigned RankWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
+
+  typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  function automatic count_t count_ones(logic [NumSlots-1:0] bits);
+    count_t total;
+    total = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      total = total + count_t'(bits[s]);
+    end
+    return total;
+  endfunction
+
+  function automatic slot_t lowest_slot(logic [NumSlots-1:0] bits);
+    slot_t found;
+    found = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (bits[s]) begin
+        found = slot_t'(s);
+      end
+    end
+    return found;
+  endfunction
+
+  // TIME BASE AND RUN CYCLES
+  logic [31:0] run_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now        <= '0;
+      run_cycles <= '0;
+    end else begin
+      if (bc_strobe) begin
+        now <= now + 1'b1;
+      end
+      if (ctl.run_en) begin
+        run_cycles <= run_cycles + 1'b1;
+      end
+    end
+  end
+
+  // SLOT RECORDS
+  orbit_cnt_t  slot_orbit  [NumSlots];
+  bunch_time_t slot_l0_time[NumSlots];
+  rank_t       slot_rank   [NumSlots];
+
+  // MESSAGE DECODE
+  logic        taken;
+  logic        bad_type;
+  logic        bad_cluster;
+  logic        legal;
+  logic        is_l0;
+  logic        is_l1;
+  logic        is_l2;
+  logic        is_reject;
+
+  assign taken = trig_valid && ctl.run_en && fill_done;
+  assign bad_type = trig_msg.kind > TRIG_L2R;
+  assign bad_cluster = (trig_msg.cluster == '0) || (trig_msg.cluster > 4'd8);
+  assign legal = taken && !bad_type && !bad_cluster;
+  assign is_l0 = legal && (trig_msg.kind == TRIG_L0);
+  assign is_l1 = legal && (trig_msg.kind == TRIG_L1A || trig_msg.kind == TRIG_L1R);
+  assign is_l2 = legal && (trig_msg.kind == TRIG_L2A || trig_msg.kind == TRIG_L2R);
+  assign is_reject = (trig_msg.kind == TRIG_L1R) || (trig_msg.kind == TRIG_L2R);
+
+  // PENDING QUEUES
+  // Both queues keep L0 order and share one timeout each, so expired entries
+  // always form a prefix of their queue. A rank is the position in the queue.
+  logic        [NumSlots-1:0] pending_l2;
+  logic        [NumSlots-1:0] expire_l1;
+  logic        [NumSlots-1:0] expire_l2;
+  logic        [NumSlots-1:0] evt_match;
+  bunch_time_t                slot_age   [NumSlots];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_age[s]   = now - slot_l0_time[s];
+      pending_l2[s] = slot_l1_done[s] && !slot_l2_done[s];
+      expire_l1[s]  = slot_wait_l1[s] && (slot_age[s] >= ctl.l1_timeout);
+      expire_l2[s]  = pending_l2[s] && (slot_age[s] >= ctl.l2_timeout);
+      evt_match[s]  = slot_evt[s] == trig_msg.evt;
+    end
+  end
+
+  // DECISION MATCH
+  // A decision goes to the oldest live entry of its queue with its event counter.
+  logic        [NumSlots-1:0] level_queue;
+  logic        [NumSlots-1:0] candidate;
+  logic        [NumSlots-1:0] first_candidate;
+  logic        [NumSlots-1:0] older;
+  logic        [NumSlots-1:0] hit_onehot;
+  logic                       hit;
+  logic                       counters_ok;
+  logic                       apply;
+  logic                       outside_window;
+  rank_t                      hit_rank;
+  bunch_time_t                hit_age;
+  bunch_time_t                window_min;
+  bunch_time_t                window_max;
+
+  always_comb begin
+    level_queue = is_l1 ? slot_wait_l1 : pending_l2;
+    candidate   = is_l1 ? (slot_wait_l1 & ~expire_l1 & evt_match)
+                        : (pending_l2 & ~expire_l2 & evt_match);
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      first_candidate[s] = candidate[s];
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (candidate[t] && slot_rank[t] < slot_rank[s]) begin
+          first_candidate[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign hit = (is_l1 || is_l2) && (candidate != '0);
+  assign decision_slot = lowest_slot(first_candidate);
+  assign hit_onehot = first_candidate;
+  assign hit_rank = slot_rank[decision_slot];
+  assign hit_age = slot_age[decision_slot];
+  assign counters_ok = (slot_bc[decision_slot] == trig_msg.bc) &&
+      (slot_orbit[decision_slot] == trig_msg.orbit);
+  assign apply = hit && counters_ok;
+  assign window_min = is_l1 ? ctl.l1_win_min : ctl.l2_win_min;
+  assign window_max = is_l1 ? ctl.l1_win_max : ctl.l2_win_max;
+  assign outside_window = (hit_age < window_min) || (hit_age > window_max);
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      older[s] = level_queue[s] && (slot_rank[s] < hit_rank);
+    end
+  end
+
+  // QUEUE UPDATES
+  logic [NumSlots-1:0] l1_timeouts;
+  logic [NumSlots-1:0] l2_timeouts;
+  logic [NumSlots-1:0] leave_l1;
+
+  always_comb begin
+    l1_timeouts = expire_l1;
+    l2_timeouts = expire_l2;
+    if (apply && is_l1) begin
+      l1_timeouts = l1_timeouts | older;
+    end
+    if (apply && is_l2) begin
+      l2_timeouts = l2_timeouts | older;
+    end
+  end
+
+  assign l1_accept = apply && is_l1 && !is_reject;
+  assign l1_window = apply && is_l1 && outside_window;
+  assign l1_drop   = l1_timeouts | ((apply && is_l1 && is_reject) ? hit_onehot : '0);
+  assign leave_l1  = l1_timeouts | ((apply && is_l1) ? hit_onehot : '0);
+  assign l2_window = apply && is_l2 && outside_window;
+  assign l2_decide = l2_timeouts | ((apply && is_l2) ? hit_onehot : '0);
+  assign l2_reject = l2_timeouts | ((apply && is_l2 && is_reject) ? hit_onehot : '0);
+
+  // L0 ADMISSION
+  // A slot whose timeout report has not been sent yet is not reused, because the
+  // report is built from the slot's counters.
+  logic     [NumSlots-1:0] report_wait;
+  logic     [NumSlots-1:0] allocatable;
+  logic                    resources;
+  logic                    prev_valid;
+  evt_cnt_t                prev_evt;
+  logic                    out_of_sequence;
+
+  assign allocatable = (slot_free | slot_ack_free) & ~report_wait;
+  assign l0_slot = lowest_slot(allocatable);
+  assign resources = (allocatable != '0) && pages_ok && record_ready;
+  assign l0_take = is_l0 && resources;
+  assign out_of_sequence = prev_valid && (trig_msg.evt != prev_evt + 1'b1);
+  assign l0_while_busy = is_l0 && busy;
+
+  always_comb begin
+    l0_status                = '0;
+    l0_status[TSTAT_EVT_SEQ] = out_of_sequence;
+    l0_status[TSTAT_L0_BUSY] = busy_late;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid <= 1'b0;
+      prev_evt   <= '0;
+    end else if (!ctl.run_en) begin
+      prev_valid <= 1'b0;
+    end else if (is_l0) begin
+      prev_valid <= 1'b1;
+      prev_evt   <= trig_msg.evt;
+    end
+  end
+
+  // SLOT RECORD AND RANK UPDATE
+  count_t l1_count;
+  count_t l2_count;
+  count_t l1_leaving;
+  count_t l2_leaving;
+  rank_t  l1_tail_rank;
+  rank_t  l2_tail_rank;
+
+  assign l1_count = count_ones(slot_wait_l1);
+  assign l2_count = count_ones(pending_l2);
+  assign l1_leaving = count_ones(leave_l1);
+  assign l2_leaving = count_ones(l2_decide);
+  assign l1_tail_rank = rank_t'(l1_count - l1_leaving);
+  assign l2_tail_rank = rank_t'(l2_count - l2_leaving);
+
+  always_ff @(posedge clk) begin
+    if (l0_take) begin
+      slot_evt[l0_slot]     <= trig_msg.evt;
+      slot_bc[l0_slot]      <= trig_msg.bc;
+      slot_orbit[l0_slot]   <= trig_msg.orbit;
+      slot_l0_time[l0_slot] <= now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        slot_rank[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (l0_take && l0_slot == slot_t'(s)) begin
+          slot_rank[s] <= l1_tail_rank;
+        end else if (l1_accept && decision_slot == slot_t'(s)) begin
+          slot_rank[s] <= l2_tail_rank;
+        end else if (slot_wait_l1[s]) begin
+          slot_rank[s] <= slot_rank[s] - rank_t'(l1_leaving);
+        end else if (pending_l2[s]) begin
+          slot_rank[s] <= slot_rank[s] - rank_t'(l2_leaving);
+        end
+      end
+    end
+  end
+
+  // MESSAGE REPORT
+  logic [3:0] message_code;
+
+  always_comb begin
+    message_code = VIOL_NONE;
+    if (taken && bad_type) begin
+      message_code = VIOL_BAD_TYPE;
+    end else if (taken && bad_cluster) begin
+      message_code = VIOL_CLUSTER;
+    end else if (is_l0) begin
+      if (!resources) begin
+        message_code = VIOL_L0_NO_RES;
+      end else if (busy_late) begin
+        message_code = VIOL_L0_BUSY;
+      end else if (out_of_sequence) begin
+        message_code = VIOL_EVT_SEQUENCE;
+      end
+    end else if (hit) begin
+      if (!counters_ok) begin
+        message_code = VIOL_MISMATCH;
+      end else if (outside_window) begin
+        message_code = is_l1 ? VIOL_L1_WINDOW : VIOL_L2_WINDOW;
+      end
+    end else if (is_l1) begin
+      message_code = ((slot_l1_done & evt_match) != '0) ? VIOL_DUPLICATE : VIOL_ORPHAN;
+    end else if (is_l2) begin
+      if ((slot_wait_l1 & ~expire_l1 & evt_match) != '0) begin
+        message_code = VIOL_L2_NOT_L1A;
+      end else if (((slot_l2_done | expire_l2) & evt_match) != '0) begin
+        message_code = VIOL_DUPLICATE;
+      end else begin
+        message_code = VIOL_ORPHAN;
+      end
+    end
+  end
+
+  // TIMEOUT REPORTS
+  // Timeout reports wait beside their slots and go out in cycles without a message
+  // report, lowest slot first, so no queue can overflow.
+  logic  [NumSlots-1:0] report_is_l2;
+  logic  [NumSlots-1:0] report_send;
+  logic                 send_message;
+  logic                 send_timeout;
+  slot_t                report_slot;
+
+  assign send_message = message_code != VIOL_NONE;
+  assign send_timeout = !send_message && (report_wait != '0);
+  assign report_slot  = lowest_slot(report_wait);
+
+  always_comb begin
+    report_send = '0;
+    if (send_timeout) begin
+      report_send[report_slot] = 1'b1;
+    end
+  end
+
+  assign report_wait_next = (report_wait & ~report_send) | l1_timeouts | l2_timeouts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_wait  <= '0;
+      report_is_l2 <= '0;
+    end else begin
+      report_wait  <= report_wait_next;
+      report_is_l2 <= (report_is_l2 & ~l1_timeouts) | l2_timeouts;
+    end
+  end
+
+  // REPORT OUTPUT
+  viol_rpt_t report;
+
+  always_comb begin
+    report       = '0;
+    report.stamp = run_cycles;
+    if (send_message) begin
+      report.code = message_code;
+      report.kind = trig_msg.kind;
+      report.evt  = trig_msg.evt;
+      report.bc   = trig_msg.bc;
+    end else begin
+      report.code = report_is_l2[report_slot] ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
+      report.kind = TRIG_L0;
+      report.evt  = slot_evt[report_slot];
+      report.bc   = slot_bc[report_slot];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      viol_valid <= 1'b0;
+    end else begin
+      viol_valid <= send_message || send_timeout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_message || send_timeout) begin
+      viol <= report;
+    end
+  end
+
+  // HALT
+  // A halting report in the cycle of a clear wins, so the run stays halted.
+  assign halt_next = ((send_message || send_timeout) && ctl.halt_mask[report.code]) ||
+      (halted && !halt_clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      halted <= 1'b0;
+    end else begin
+      halted <= halt_next;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // queue ranks are a permutation of 0 to count-1
+  logic ranks_ok;
+
+  always_comb begin
+    ranks_ok = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (slot_wait_l1[s] && count_t'(slot_rank[s]) >= l1_count) begin
+        ranks_ok = 1'b0;
+      end
+      if (pending_l2[s] && count_t'(slot_rank[s]) >= l2_count) begin
+        ranks_ok = 1'b0;
+      end
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (s != t && slot_rank[s] == slot_rank[t] &&
+            ((slot_wait_l1[s] && slot_wait_l1[t]) || (pending_l2[s] && pending_l2[t]))) begin
+          ranks_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // entries leave a queue only from its head
+  logic prefix_ok;
+
+  always_comb begin
+    prefix_ok = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (slot_wait_l1[s] && (leave_l1[s] != (count_t'(slot_rank[s]) < l1_leaving))) begin
+        prefix_ok = 1'b0;
+      end
+      if (pending_l2[s] && (l2_decide[s] != (count_t'(slot_rank[s]) < l2_leaving))) begin
+        prefix_ok = 1'b0;
+      end
+    end
+  end
+
+  assert property (ranks_ok)
+  else $error("tev_trig_rx: queue ranks are not a permutation");
+
+  assert property (prefix_ok)
+  else $error("tev_trig_rx: entries left a pending queue behind its head");
+
+  assert property ((slot_wait_l1 & slot_l1_done) == '0)
+  else $error("tev_trig_rx: slot in both pending queues");
+
+  assert property (((l1_timeouts | l2_timeouts) & report_wait) == '0)
+  else $error("tev_trig_rx: second timeout report for a slot, report lost");
+
+  assert property ((l1_timeouts & l2_timeouts) == '0)
+  else $error("tev_trig_rx: slot timed out at both levels");
+
+  assert property (l0_take |-> allocatable[l0_slot] && pages_ok && record_ready)
+  else $error("tev_trig_rx: L0 taken without resources");
+
+  assert property (!apply |-> !l1_accept && l1_drop == expire_l1 && l2_decide == expire_l2)
+  else $error("tev_trig_rx: slot changed by a decision that was not applied");
+
+  assert property (l1_accept |-> slot_wait_l1[decision_slot] && !expire_l1[decision_slot])
+  else $error("tev_trig_rx: L1 accept for a slot not waiting for it");
+
+  assert property ((l2_decide & ~pending_l2) == '0)
+  else $error("tev_trig_rx: L2 decision for a slot not waiting for it");
+
+  assert property ((l1_drop & ~slot_wait_l1) == '0)
+  else $error("tev_trig_rx: L1 drop of a slot not waiting for L1");
+`endif
+
+endmodule
