@@ -10,3 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*tev_pkg.sv"
 
 // The descriptor unpack helpers take a whole 64-bit row and use its low bits.
 lint_off -rule UNUSEDSIGNAL -file "*tev_pkg.sv" -match "*function variable*"
+
+// The synchronizer output is the block's reset, so the same waiver applies to the
+// flop that drives it.
+lint_off -rule SYNCASYNCNET -file "*tev_reset_sync.sv" -match "*stages*"

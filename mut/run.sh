@@ -42,7 +42,7 @@ selected=()
 waivers=0
 while IFS=$'\t' read -r id file _ _ _ _ _ waiver; do
   [[ -z $id || $id == \#* ]] && continue
-  [[ -n ${waiver:-} ]] && waivers=$((waivers + 1))
+  [[ -n ${waiver:-} && $waiver != equivalent* ]] && waivers=$((waivers + 1))
   if (($# > 0)); then
     [[ " $* " == *" $id "* ]] || continue
   elif ((ci)); then
@@ -55,7 +55,7 @@ done < <([[ -f $table ]] && cat "$table")
 # ONE MUTANT
 # Writes the verdict and a reason to $WORK/<id>.result.
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 dir=$WORK/$1 target verdict reason
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 note=${7:-} dir=$WORK/$1 target verdict reason
   rm -rf "$dir"
   mkdir -p "$dir"
   tar -C "$REPO" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
@@ -86,6 +86,14 @@ run_one() {
     "FAIL $test "*) verdict=KILLED reason=${reason#"FAIL $test "} ;;
     *) verdict=ERROR reason="no result for $test, see $WORK/logs/$id.log" ;;
   esac
+  # A survivor marked equivalent passes only with a complete equivalence proof.
+  if [[ $verdict == SURVIVED && $note == equivalent* ]]; then
+    if mut/equiv.sh "$REPO" "$dir" "$file" >>"$WORK/logs/$id.log" 2>&1; then
+      verdict=EQUIVALENT reason='(proved by mut/equiv.sh)'
+    else
+      reason='(equivalence not proved)'
+    fi
+  fi
   echo "$verdict $reason" >"$WORK/$id.result"
   [[ $verdict == ERROR ]] || rm -rf "$dir"
 }
@@ -96,18 +104,18 @@ if ((${#selected[@]} > 0)); then
   export INNER_JOBS=$((jobs / parallel > 0 ? jobs / parallel : 1))
   for id in "${selected[@]}"; do
     rm -f "$WORK/$id.result"
-    awk -F'\t' -v id="$id" '$1 == id { printf "%s\n%s\n%s\n%s\n%s\n%s\n", $1, $2, $3, $5, $6, $7 }' "$table"
-  done | xargs -d '\n' -n 6 -P "$parallel" bash -c 'run_one "$1" "$2" "$3" "$4" "$5" "$6"' _
+    awk -F'\t' -v id="$id" '$1 == id { printf "%s\n%s\n%s\n%s\n%s\n%s\n%s\n", $1, $2, $3, $5, $6, $7, $8 }' "$table"
+  done | xargs -d '\n' -n 7 -P "$parallel" bash -c 'run_one "$1" "$2" "$3" "$4" "$5" "$6" "$7"' _
 fi
 
 # REPORT
-declare -A count=([KILLED]=0 [SURVIVED]=0 [ERROR]=0 [GONE]=0)
+declare -A count=([KILLED]=0 [EQUIVALENT]=0 [SURVIVED]=0 [ERROR]=0 [GONE]=0)
 status=0
 for id in "${selected[@]}"; do
   read -r verdict reason <"$WORK/$id.result" || verdict=ERROR reason="no result"
   waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
   count[$verdict]=$((count[$verdict] + 1))
-  if [[ $verdict == SURVIVED && -n $waiver ]]; then
+  if [[ $verdict == SURVIVED && -n $waiver && $waiver != equivalent* ]]; then
     echo "SURVIVED $id (waived: $waiver)"
   elif [[ $verdict == GONE ]]; then
     echo "GONE $id ($reason: remove the row)"
@@ -123,7 +131,7 @@ if ((waivers > 2)); then
   echo "mut/run.sh: $waivers waivers in $table, at most 2 are allowed"
   status=1
 fi
-echo "${#selected[@]} mutants: ${count[KILLED]} killed, ${count[SURVIVED]} survived, ${count[ERROR]} error, ${count[GONE]} gone"
+echo "${#selected[@]} mutants: ${count[KILLED]} killed, ${count[EQUIVALENT]} equivalent, ${count[SURVIVED]} survived, ${count[ERROR]} error, ${count[GONE]} gone"
 if ((ci)) && ((${#ci_units[@]} > 0)) && ((${#selected[@]} == 0)); then
   echo "mut/run.sh: no rows for the units in mut/ci_units.txt"
   status=1

@@ -17,3 +17,9 @@ rtl/tev_trig_rx.sv
 rtl/tev_busy.sv
 rtl/tev_mec.sv
 rtl/tev_ctrl.sv
+rtl/tev_bld_fetch.sv
+rtl/tev_bld_lines.sv
+rtl/tev_bld_pack.sv
+rtl/tev_builder.sv
+rtl/tev_rdo.sv
+rtl/tev_top.sv

@@ -112,7 +112,7 @@ module tev_counters #(
   saturating_t [NumSaturating-1:0] saturating_count;
 
   for (genvar code = 0; code < tev_pkg::NumViolCodes; code++) begin : g_viol
-    assign saturating_increment[code] = viol_valid && viol_code == 4'(code);
+    assign saturating_increment[code] = viol_valid && viol_code == 4'(unsigned'(code));
     assign viol_count[code] = saturating_count[code];
   end
 

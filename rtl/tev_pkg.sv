@@ -300,8 +300,8 @@ package tev_pkg;
   typedef struct packed {slot_t slot;} bld_ack_t;
 
   // Builder to readout interface. A word with eof set is not sent; it carries the
-  // mask of links whose recomputed CRC differs in data[11:0], and the readout
-  // interface replaces it with the trailer.
+  // mask of links whose recomputed CRC differs in data[11:0] and the abort flag in
+  // data[16], and the readout interface replaces it with the trailer.
   typedef struct packed {
     logic [31:0] data;
     logic        first;

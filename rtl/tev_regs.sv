@@ -112,7 +112,7 @@ module tev_regs #(
     value.reaction_time = 16'd40;
     value.slot_reserve = 4'd1;
     value.page_reserve = 10'd96;
-    for (int link = 0; link < NumLinks; link++) begin
+    for (int unsigned link = 0; link < NumLinks; link++) begin
       value.cap[link] = 12'd1024;
     end
     return value;
@@ -234,7 +234,7 @@ module tev_regs #(
     end else if (in_window(address, AddrLinkErr, NumLinks * LinkEvents)) begin
       read_data = DataWidth'(link_err[link_err_link][link_err_kind]);
     end else begin
-      unique case (address)
+      case (address)
         AddrId: read_data = IdValue;
         AddrVersion: read_data = VersionValue;
         AddrCtrl: begin
@@ -358,7 +358,7 @@ module tev_regs #(
       if (bc_offset_register) begin
         ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
       end
-      unique case (address)
+      case (address)
         AddrCtrl: begin
           ctl.run_en <= write_data[CtrlRunEn];
           ctl.force_busy <= write_data[CtrlForceBusy];

@@ -1,0 +1,10 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+rtl/common/tev_fifo.sv
+rtl/tev_bld_fetch.sv
+rtl/tev_bld_lines.sv
+rtl/tev_bld_pack.sv
+rtl/tev_builder.sv
+rtl/tev_rdo.sv
+dv/builder/tb_bld_ref_pkg.sv
+dv/builder/tb_builder.sv

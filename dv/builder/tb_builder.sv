@@ -1,0 +1,1286 @@
+// Unit testbench of the event builder and the readout interface.
+module tb_builder;
+
+  import tev_pkg::*;
+  import tb_bld_ref_pkg::*;
+
+  localparam tev_cfg_t Cfg = TevCfgDefault;
+  localparam int NumLinks = Cfg.NumLinks;
+  localparam int NumPages = Cfg.NumPages;
+  localparam int NumSlots = Cfg.NumSlots;
+  localparam int PageLines = Cfg.PageLines;
+  localparam int PageWords = PageLines * 4;
+  localparam int MaxSecPages = Cfg.MaxCapWords / PageWords;
+  localparam int DescLatency = Cfg.DescReadLatency;
+  localparam int MemLatency = Cfg.MemReadLatency;
+  localparam int NextLatency = Cfg.NextReadLatency;
+  localparam int MaxEvents = 2048;
+  localparam int Ring = 64;
+
+  localparam int EvCreated = 1;
+  localparam int EvTaken = 2;
+  localparam int EvDone = 3;
+  localparam int EvAbandoned = 4;
+  localparam int OpReadout = 0;
+  localparam int OpDiscard = 1;
+
+  // CLOCK AND DUT SIGNALS
+  logic         clk = 1'b0;
+  logic         rst_n;
+  logic         reset_req;
+  logic         reset_active;
+  logic         bld_idle;
+  logic         cmd_valid;
+  bld_cmd_t     cmd;
+  logic         cmd_ready;
+  logic         ack_valid;
+  bld_ack_t     ack;
+  logic         desc_rd_valid;
+  desc_rd_req_t desc_rd;
+  logic         desc_rd_ready;
+  logic         desc_rsp_valid;
+  desc_rd_rsp_t desc_rsp;
+  logic         mem_rd_valid;
+  mem_rd_req_t  mem_rd;
+  logic         mem_rd_ready;
+  logic         mem_rsp_valid;
+  mem_rd_rsp_t  mem_rsp;
+  logic         next_rd_valid;
+  next_rd_req_t next_rd;
+  logic         next_rd_ready;
+  logic         next_rsp_valid;
+  next_rd_rsp_t next_rsp;
+  logic         free_valid;
+  page_t        free_page;
+  logic         free_ready;
+  logic         out_valid;
+  bld_word_t    out_word;
+  logic         out_ready;
+  logic         rdo_idle;
+  logic         rdo_valid;
+  rdo_word_t    rdo_word;
+  logic         rdo_ready;
+  logic         pause;
+
+  always #5 clk = ~clk;
+
+  tev_builder #(
+      .Cfg(Cfg)
+  ) u_builder (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reset_req     (reset_req),
+      .reset_active  (reset_active),
+      .idle          (bld_idle),
+      .cmd_valid     (cmd_valid),
+      .cmd           (cmd),
+      .cmd_ready     (cmd_ready),
+      .ack_valid     (ack_valid),
+      .ack           (ack),
+      .desc_rd_valid (desc_rd_valid),
+      .desc_rd       (desc_rd),
+      .desc_rd_ready (desc_rd_ready),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp      (desc_rsp),
+      .mem_rd_valid  (mem_rd_valid),
+      .mem_rd        (mem_rd),
+      .mem_rd_ready  (mem_rd_ready),
+      .mem_rsp_valid (mem_rsp_valid),
+      .mem_rsp       (mem_rsp),
+      .next_rd_valid (next_rd_valid),
+      .next_rd       (next_rd),
+      .next_rd_ready (next_rd_ready),
+      .next_rsp_valid(next_rsp_valid),
+      .next_rsp      (next_rsp),
+      .free_valid    (free_valid),
+      .free_page     (free_page),
+      .free_ready    (free_ready),
+      .out_valid     (out_valid),
+      .out_word      (out_word),
+      .out_ready     (out_ready)
+  );
+
+  tev_rdo #(
+      .Cfg(Cfg)
+  ) u_rdo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid),
+      .in_word  (out_word),
+      .in_ready (out_ready),
+      .idle     (rdo_idle),
+      .rdo_valid(rdo_valid),
+      .rdo_word (rdo_word),
+      .rdo_ready(rdo_ready),
+      .pause    (pause)
+  );
+
+  // TEST STATE
+  string test_name;
+  string test_kind;
+  int unsigned seed;
+  longint cycle;
+  longint watchdog_limit;
+  int errors;
+  string first_error;
+
+  // knobs
+  int gen_remaining;
+  int gen_discard_pct;
+  int gen_force_op;  // operation of generated events, -1 for random
+  int gen_len_min;
+  int gen_len_max;
+  int gen_zero_pct;
+  int gen_mask_pct;
+  int gen_corrupt_pct;
+  bit gen_garbage_pad;
+  int ready_desc_pct;
+  int ready_mem_pct;
+  bit mem_burst_mode;
+  int ready_next_pct;
+  int ready_free_pct;
+  int ready_sink_pct;
+  bit sink_hold;
+  bit pause_random;
+  int pause_on_min;
+  int pause_on_max;
+  int pause_off_min;
+  int pause_off_max;
+  bit mec_gate;
+  bit measure_util;
+
+  // Loop bounds kept in variables so that the simulator does not unroll the loops of
+  // the models at every call site.
+  int link_count;
+  int header_link_count;
+  int slot_count;
+
+  // EVENT SET
+  int ev_count;
+  int ev_state[MaxEvents];
+  int ev_op[MaxEvents];
+  int ev_slot[MaxEvents];
+  link_mask_t ev_mask[MaxEvents];
+  trig_status_t ev_status[MaxEvents];
+  trig_rec_t ev_rec[MaxEvents];
+  int ev_len[MaxEvents][NumLinks];
+  sec_flags_t ev_flags[MaxEvents][NumLinks];
+  crc_t ev_crc[MaxEvents][NumLinks];
+  int ev_npages[MaxEvents][NumLinks];
+  int ev_page[MaxEvents][NumLinks][MaxSecPages];
+  int ev_end_pos[MaxEvents][NumLinks];
+  link_mask_t ev_mismatch[MaxEvents];
+  int ev_pages_total[MaxEvents];
+  int ev_pages_freed[MaxEvents];
+  int ev_lines_total[MaxEvents];
+  int ev_lines_read[MaxEvents];
+  bit ev_reset_hit[MaxEvents];
+  bit ev_eof_seen[MaxEvents];
+  longint ev_ack_cycle[MaxEvents];
+  longint ev_take_cycle[MaxEvents];
+  logic [31:0] exp_frag[Ring][$];
+  bit exp_used[Ring];
+
+  // MODELS
+  logic [63:0] mem[NumPages][PageLines];
+  page_t next_table[NumPages];
+  int page_owner[NumPages];
+  int page_link[NumPages];
+  int page_index[NumPages];
+  int page_lines[NumPages];
+  int page_lines_read[NumPages];
+  int pool[$];
+  int slot_event[NumSlots];
+  trig_rec_t store_rec[NumSlots];
+  sec_desc_t store_desc[NumSlots][NumLinks];
+  int mec_queue[$];
+  int readout_order[$];  // readouts in command order, for the sink
+  int readouts_taken;
+  int builder_eofs;
+  int acked_count;
+  int discard_ack_order[$];
+  int readout_ack_order[$];
+
+  logic desc_pipe_valid[DescLatency];
+  desc_rd_rsp_t desc_pipe_data[DescLatency];
+  logic mem_pipe_valid[MemLatency];
+  mem_rd_rsp_t mem_pipe_data[MemLatency];
+  logic next_pipe_valid[NextLatency];
+  next_rd_rsp_t next_pipe_data[NextLatency];
+  bit mem_burst_hold;
+
+  // sink
+  logic [31:0] sink_words[$];
+  bit sink_offered;
+  int fragments_ok;
+  int fragments_aborted;
+  int fragments_mismatch;
+  int pause_count;
+  longint pause_cycles;
+  bit quiet_after_abort;
+  longint util_first;
+  longint util_last;
+  longint util_words;
+  bit util_started;
+  longint reset_end_cycle;
+
+  // UTILITIES
+  function automatic int urand(int range);
+    if (range <= 1) return 0;
+    return int'($urandom_range(range - 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return urand(100) < percent;
+  endfunction
+
+  function automatic void fail(string reason);
+    errors++;
+    if (errors == 1) begin
+      first_error = reason;
+    end
+    $display("[%0d] ERROR %s", cycle, reason);
+  endfunction
+
+  // REFERENCE FRAGMENT
+  // Built from the event set and the memory contents, following the fragment format.
+  function automatic void build_expected(int event_id);
+    logic [31:0] words[$];
+    logic [31:0] crc;
+    int slot_ring;
+    trig_rec_t rec;
+    rec = ev_rec[event_id];
+    words.push_back({HeaderMarker, 4'h1, 4'h0, 8'd20, 4'h0, rec.cluster});
+    words.push_back({ev_status[event_id], rec.evt});
+    words.push_back({4'h0, ev_mask[event_id], 4'h0, rec.bc});
+    words.push_back(rec.orbit);
+    words.push_back(rec.classes[31:0]);
+    words.push_back(rec.classes[63:32]);
+    words.push_back(rec.classes[95:64]);
+    words.push_back({28'h0, rec.classes[99:96]});
+    for (int link = 0; link < header_link_count; link++) begin
+      if (link < link_count && ev_mask[event_id][link]) begin
+        words.push_back({ev_flags[event_id][link], 12'h000, 12'(ev_len[event_id][link])});
+      end else begin
+        words.push_back(32'h0);
+      end
+    end
+    ev_mismatch[event_id] = '0;
+    for (int link = 0; link < link_count; link++) begin
+      if (ev_mask[event_id][link]) begin
+        int len;
+        logic [15:0] half[$];
+        len = ev_len[event_id][link];
+        crc = 32'hFFFF_FFFF;
+        for (int index = 0; index < len; index++) begin
+          int page;
+          int line;
+          page = ev_page[event_id][link][index/PageWords];
+          line = (index % PageWords) / 4;
+          half.push_back(mem[page][line][16*(index%4)+:16]);
+          crc = crc_half(crc, half[index]);
+        end
+        crc = ~crc_half(crc_half(crc, EndHalf), EndHalf);
+        ev_mismatch[event_id][link] = crc != ev_crc[event_id][link];
+        for (int index = 0; index < len; index += 2) begin
+          words.push_back({(index + 1 < len) ? half[index+1] : 16'h0000, half[index]});
+        end
+        ev_end_pos[event_id][link] = words.size();
+        words.push_back(EndPair);
+      end
+    end
+    for (int link = 0; link < link_count; link++) begin
+      if (ev_mask[event_id][link]) begin
+        words.push_back(ev_crc[event_id][link]);
+      end
+    end
+    words.push_back({TrailerMarker, 7'h00, 1'b0, 16'(words.size() + TrailerWords)});
+    words.push_back({20'h0, ev_mismatch[event_id]});
+    words.push_back(crc_of_words(words, words.size()));
+    slot_ring = event_id % Ring;
+    if (exp_used[slot_ring]) begin
+      fail($sformatf("expected fragment ring overrun at event %0d", event_id));
+    end
+    exp_frag[slot_ring] = words;
+    exp_used[slot_ring] = 1'b1;
+  endfunction
+
+  // EVENT CREATION
+  // Returns the event number, or -1 when no slot or too few pages are free.
+  function automatic int create_event(int op, link_mask_t mask, int lens[NumLinks], bit corrupt);
+    int slot;
+    int needed;
+    int event_id;
+    slot = -1;
+    for (int index = 0; index < slot_count; index++) begin
+      if (slot < 0 && slot_event[index] < 0) begin
+        slot = index;
+      end
+    end
+    needed = 0;
+    for (int link = 0; link < link_count; link++) begin
+      if (mask[link]) begin
+        needed += (lens[link] + PageWords - 1) / PageWords;
+      end
+    end
+    if (slot < 0 || needed > pool.size() || ev_count >= MaxEvents) begin
+      return -1;
+    end
+    event_id = ev_count;
+    ev_count++;
+    slot_event[slot] = event_id;
+    ev_state[event_id] = EvCreated;
+    ev_op[event_id] = op;
+    ev_slot[event_id] = slot;
+    ev_mask[event_id] = mask;
+    ev_status[event_id] = trig_status_t'($urandom());
+    ev_rec[event_id].evt = evt_cnt_t'($urandom());
+    ev_rec[event_id].bc = bc_cnt_t'($urandom());
+    ev_rec[event_id].orbit = $urandom();
+    ev_rec[event_id].classes = class_mask_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    ev_rec[event_id].cluster = cluster_t'(1 + urand(8));
+    ev_pages_total[event_id] = 0;
+    ev_pages_freed[event_id] = 0;
+    ev_lines_total[event_id] = 0;
+    ev_lines_read[event_id] = 0;
+    ev_reset_hit[event_id] = 1'b0;
+    ev_eof_seen[event_id] = 1'b0;
+    store_rec[slot] = ev_rec[event_id];
+
+    for (int link = 0; link < link_count; link++) begin
+      ev_len[event_id][link] = mask[link] ? lens[link] : 0;
+      ev_flags[event_id][link] = sec_flags_t'($urandom());
+      ev_npages[event_id][link] = (ev_len[event_id][link] + PageWords - 1) / PageWords;
+      if (mask[link]) begin
+        int len;
+        int lines;
+        logic [31:0] crc;
+        len   = lens[link];
+        lines = (len + 3) / 4;
+        crc   = 32'hFFFF_FFFF;
+        for (int page_number = 0; page_number < ev_npages[event_id][link]; page_number++) begin
+          int pick;
+          int page;
+          pick = urand(pool.size());
+          page = pool[pick];
+          pool.delete(pick);
+          ev_page[event_id][link][page_number] = page;
+          page_owner[page] = event_id;
+          page_link[page] = link;
+          page_index[page] = page_number;
+          page_lines[page] = (lines - page_number * PageLines > PageLines) ? PageLines :
+              lines - page_number * PageLines;
+          page_lines_read[page] = 0;
+          // the last page keeps a stale next entry
+          next_table[page] = page_t'($urandom());
+          if (page_number > 0) begin
+            next_table[ev_page[event_id][link][page_number-1]] = page_t'(page);
+          end
+        end
+        for (int index = 0; index < lines * 4; index++) begin
+          int page;
+          logic [15:0] value;
+          page = ev_page[event_id][link][index/PageWords];
+          if (index < len) begin
+            value = 16'($urandom());
+            crc   = crc_half(crc, value);
+          end else begin
+            value = gen_garbage_pad ? 16'($urandom()) : 16'h0000;
+          end
+          mem[page][(index%PageWords)/4][16*(index%4)+:16] = value;
+        end
+        ev_crc[event_id][link] = ~crc_half(crc_half(crc, EndHalf), EndHalf);
+        ev_pages_total[event_id] += ev_npages[event_id][link];
+        ev_lines_total[event_id] += lines;
+        store_desc[slot][link].first_page = (len > 0) ? page_t'(ev_page[event_id][link][0]) :
+            page_t'($urandom());
+        store_desc[slot][link].len = sec_len_t'(len);
+        store_desc[slot][link].crc = ev_crc[event_id][link];
+        store_desc[slot][link].flags = ev_flags[event_id][link];
+      end else begin
+        // descriptors of links outside the mask hold stale values
+        store_desc[slot][link] = sec_desc_t'({$urandom(), $urandom()});
+      end
+    end
+
+    // one flipped bit in a stored payload word
+    if (corrupt) begin
+      int candidates[$];
+      for (int link = 0; link < link_count; link++) begin
+        if (mask[link] && lens[link] > 0) candidates.push_back(link);
+      end
+      if (candidates.size() > 0) begin
+        int link;
+        int index;
+        int page;
+        int bit_index;
+        link = candidates[urand(candidates.size())];
+        index = urand(lens[link]);
+        page = ev_page[event_id][link][index/PageWords];
+        bit_index = 16 * (index % 4) + urand(16);
+        mem[page][(index%PageWords)/4][bit_index] ^= 1'b1;
+      end
+    end
+
+    if (op == OpReadout) begin
+      build_expected(event_id);
+    end
+    mec_queue.push_back(event_id);
+    return event_id;
+  endfunction
+
+  function automatic int pick_len();
+    if (chance(gen_zero_pct)) return 0;
+    return gen_len_min + urand(gen_len_max - gen_len_min + 1);
+  endfunction
+
+  function automatic int create_random_event();
+    int lens[NumLinks];
+    link_mask_t mask;
+    mask = '0;
+    for (int link = 0; link < link_count; link++) begin
+      mask[link] = chance(gen_mask_pct);
+      lens[link] = pick_len();
+    end
+    if (gen_force_op >= 0) begin
+      return create_event(gen_force_op, mask, lens, chance(gen_corrupt_pct));
+    end
+    return create_event(
+        chance(gen_discard_pct) ? OpDiscard : OpReadout, mask, lens, chance(gen_corrupt_pct)
+    );
+  endfunction
+
+  // MODEL RESET (rst_n)
+  function automatic void models_reset();
+    for (int event_id = 0; event_id < ev_count; event_id++) begin
+      if (ev_state[event_id] == EvCreated || ev_state[event_id] == EvTaken) begin
+        ev_state[event_id] = EvAbandoned;
+        exp_used[event_id%Ring] = 1'b0;
+      end
+    end
+    pool.delete();
+    for (int page = 0; page < NumPages; page++) begin
+      page_owner[page] = -1;
+      pool.push_back(page);
+    end
+    for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
+    mec_queue.delete();
+    readout_order.delete();
+    sink_words.delete();
+    readouts_taken = 0;
+    builder_eofs   = 0;
+    for (int stage = 0; stage < DescLatency; stage++) desc_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < MemLatency; stage++) mem_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < NextLatency; stage++) next_pipe_valid[stage] = 1'b0;
+    mem_burst_hold = 1'b0;
+    sink_offered = 1'b0;
+    quiet_after_abort = 1'b0;
+  endfunction
+
+  // FRAGMENT CHECK
+  function automatic void check_fragment();
+    int event_id;
+    int count;
+    int ring_index;
+    logic [31:0] expected[$];
+    count = sink_words.size();
+    if (readout_order.size() == 0) begin
+      fail("fragment without a readout command");
+      return;
+    end
+    event_id = readout_order.pop_front();
+    ring_index = event_id % Ring;
+    expected = exp_frag[ring_index];
+    exp_used[ring_index] = 1'b0;
+    if (count >= 4 && sink_words[count-3][31:24] == TrailerMarker &&
+        sink_words[count-3][AbortBit]) begin
+      int prefix;
+      link_mask_t mask;
+      logic [31:0] words[$];
+      prefix = count - TrailerWords;
+      if (!ev_reset_hit[event_id]) begin
+        fail($sformatf("event %0d aborted without a builder reset", event_id));
+      end
+      if (prefix > expected.size() - TrailerWords) begin
+        fail($sformatf("event %0d aborted fragment too long", event_id));
+        return;
+      end
+      for (int index = 0; index < prefix; index++) begin
+        if (sink_words[index] !== expected[index]) begin
+          fail($sformatf(
+               "event %0d aborted word %0d is %08h, expected %08h",
+               event_id,
+               index,
+               sink_words[index],
+               expected[index]
+               ));
+          return;
+        end
+      end
+      mask = '0;
+      for (int link = 0; link < link_count; link++) begin
+        if (ev_mask[event_id][link] && ev_end_pos[event_id][link] < prefix) begin
+          mask[link] = ev_mismatch[event_id][link];
+        end
+      end
+      words = sink_words;
+      if (sink_words[count-3] !== {TrailerMarker, 7'h00, 1'b1, 16'(count)}) begin
+        fail($sformatf("event %0d abort T0 %08h", event_id, sink_words[count-3]));
+      end
+      if (sink_words[count-2] !== {20'h0, mask}) begin
+        fail($sformatf(
+             "event %0d abort T1 %08h, expected mask %03h", event_id, sink_words[count-2], mask));
+      end
+      if (sink_words[count-1] !== crc_of_words(words, count - 1)) begin
+        fail($sformatf("event %0d abort fragment CRC %08h", event_id, sink_words[count-1]));
+      end
+      fragments_aborted++;
+      $display("[%0d] event %0d aborted after %0d of %0d words", cycle, event_id, prefix,
+               expected.size() - TrailerWords);
+    end else begin
+      if (count != expected.size()) begin
+        fail($sformatf(
+             "event %0d fragment has %0d words, expected %0d", event_id, count, expected.size()));
+      end
+      for (int index = 0; index < count && index < expected.size(); index++) begin
+        if (sink_words[index] !== expected[index]) begin
+          fail($sformatf(
+               "event %0d word %0d is %08h, expected %08h",
+               event_id,
+               index,
+               sink_words[index],
+               expected[index]
+               ));
+          break;
+        end
+      end
+      fragments_ok++;
+      if (ev_mismatch[event_id] != '0) fragments_mismatch++;
+    end
+  endfunction
+
+  // CYCLE MODEL
+  // All models sample the DUT before the clock edge and drive it with nonblocking
+  // assignments, in one process so their order is fixed.
+  task automatic model_step();
+    // builder to readout interface
+    if (out_valid && out_ready && out_word.eof) begin
+      builder_eofs++;
+    end
+
+    // commands
+    if (cmd_valid && cmd_ready) begin
+      int event_id;
+      event_id = mec_queue.pop_front();
+      if (event_id != -1 && ev_state[event_id] != EvCreated) begin
+        fail($sformatf("event %0d taken twice", event_id));
+      end
+      if (cmd.slot != slot_t'(ev_slot[event_id])) fail("command slot changed");
+      if (reset_active) fail("command taken during a builder reset");
+      ev_state[event_id] = EvTaken;
+      ev_take_cycle[event_id] = cycle;
+      if (ev_op[event_id] == OpReadout) begin
+        // a readout is taken only once the previous fragment is closed
+        if (builder_eofs != readouts_taken) begin
+          fail($sformatf(
+               "readout %0d taken with %0d fragments open", event_id, readouts_taken - builder_eofs
+               ));
+        end
+        readouts_taken++;
+        readout_order.push_back(event_id);
+      end
+    end
+
+    // builder reset marks the events it can touch
+    if (reset_req) begin
+      for (int slot = 0; slot < slot_count; slot++) begin
+        if (slot_event[slot] >= 0 && ev_state[slot_event[slot]] == EvTaken) begin
+          ev_reset_hit[slot_event[slot]] = 1'b1;
+        end
+      end
+    end
+
+    // acknowledges
+    if (ack_valid) begin
+      int event_id;
+      event_id = slot_event[ack.slot];
+      if (event_id < 0 || ev_state[event_id] != EvTaken) begin
+        fail($sformatf("acknowledge of slot %0d without a command", ack.slot));
+      end else begin
+        if (ev_pages_freed[event_id] != ev_pages_total[event_id]) begin
+          fail($sformatf(
+               "event %0d acknowledged with %0d of %0d pages returned",
+               event_id,
+               ev_pages_freed[event_id],
+               ev_pages_total[event_id]
+               ));
+        end
+        if (ev_op[event_id] == OpDiscard) begin
+          if (ev_lines_read[event_id] != 0) fail($sformatf("discard %0d read lines", event_id));
+          discard_ack_order.push_back(event_id);
+        end else begin
+          if (!ev_reset_hit[event_id] && ev_lines_read[event_id] != ev_lines_total[event_id]) begin
+            fail($sformatf(
+                 "readout %0d read %0d of %0d lines",
+                 event_id,
+                 ev_lines_read[event_id],
+                 ev_lines_total[event_id]
+                 ));
+          end
+          readout_ack_order.push_back(event_id);
+        end
+        ev_state[event_id] = EvDone;
+        ev_ack_cycle[event_id] = cycle;
+        slot_event[ack.slot] = -1;
+        acked_count++;
+      end
+    end
+
+    // descriptor store
+    for (int stage = DescLatency - 1; stage > 0; stage--) begin
+      desc_pipe_valid[stage] = desc_pipe_valid[stage-1];
+      desc_pipe_data[stage]  = desc_pipe_data[stage-1];
+    end
+    desc_pipe_valid[0] = desc_rd_valid && desc_rd_ready;
+    desc_pipe_data[0]  = '0;
+    if (desc_rd_valid && desc_rd_ready) begin
+      if (slot_event[desc_rd.slot] < 0)
+        fail($sformatf("descriptor read of free slot %0d", desc_rd.slot));
+      if (desc_rd.group == 0) begin
+        desc_pipe_data[0].rows = pack_trig_rec(store_rec[desc_rd.slot]);
+      end else if (desc_rd.group <= 4) begin
+        for (int row = 0; row < 3; row++) begin
+          desc_pipe_data[0].rows[row] =
+              pack_sec_desc(store_desc[desc_rd.slot][3*(int'(desc_rd.group)-1)+row]);
+        end
+      end else begin
+        fail($sformatf("descriptor read of group %0d", desc_rd.group));
+      end
+    end
+    desc_rsp_valid <= desc_pipe_valid[DescLatency-1];
+    desc_rsp <= desc_pipe_valid[DescLatency-1] ? desc_pipe_data[DescLatency-1] : desc_rd_rsp_t'('x);
+    desc_rd_ready <= chance(ready_desc_pct);
+
+    // event memory
+    for (int stage = MemLatency - 1; stage > 0; stage--) begin
+      mem_pipe_valid[stage] = mem_pipe_valid[stage-1];
+      mem_pipe_data[stage]  = mem_pipe_data[stage-1];
+    end
+    mem_pipe_valid[0] = mem_rd_valid && mem_rd_ready;
+    mem_pipe_data[0]  = '0;
+    if (mem_rd_valid && mem_rd_ready) begin
+      int page;
+      int event_id;
+      page = int'(mem_rd.page);
+      event_id = page_owner[page];
+      if (event_id < 0) begin
+        fail($sformatf("line read from free page %0d", page));
+      end else if (ev_state[event_id] != EvTaken || ev_op[event_id] != OpReadout) begin
+        fail($sformatf("line read from page %0d of event %0d not in readout", page, event_id));
+      end else if (int'(mem_rd.line) != page_lines_read[page] ||
+                   page_lines_read[page] >= page_lines[page]) begin
+        fail($sformatf("line %0d of page %0d read out of order", mem_rd.line, page));
+      end else begin
+        page_lines_read[page]++;
+        ev_lines_read[event_id]++;
+      end
+      mem_pipe_data[0].data = mem[mem_rd.page][mem_rd.line];
+    end
+    mem_rsp_valid <= mem_pipe_valid[MemLatency-1];
+    mem_rsp <= mem_pipe_valid[MemLatency-1] ? mem_pipe_data[MemLatency-1] : mem_rd_rsp_t'('x);
+    // in burst mode the lines after a granted one keep the bank, as at the arbiter
+    mem_burst_hold = mem_burst_mode && mem_rd_valid && mem_rd_ready &&
+        ((int'(mem_rd.line) % Cfg.ReadBurst) != Cfg.ReadBurst - 1);
+    mem_rd_ready <= mem_burst_hold || chance(ready_mem_pct);
+
+    // next table
+    for (int stage = NextLatency - 1; stage > 0; stage--) begin
+      next_pipe_valid[stage] = next_pipe_valid[stage-1];
+      next_pipe_data[stage]  = next_pipe_data[stage-1];
+    end
+    next_pipe_valid[0] = next_rd_valid && next_rd_ready;
+    next_pipe_data[0]  = '0;
+    if (next_rd_valid && next_rd_ready) begin
+      int page;
+      int event_id;
+      page = int'(next_rd.page);
+      event_id = page_owner[page];
+      if (event_id < 0 || ev_state[event_id] != EvTaken) begin
+        fail($sformatf("next read of page %0d not owned by a running command", page));
+      end else if (page_index[page] >= ev_npages[event_id][page_link[page]] - 1) begin
+        fail($sformatf("next read of last page %0d", page));
+      end
+      next_pipe_data[0].next = next_table[next_rd.page];
+    end
+    next_rsp_valid <= next_pipe_valid[NextLatency-1];
+    next_rsp <= next_pipe_valid[NextLatency-1] ? next_pipe_data[NextLatency-1] : next_rd_rsp_t'('x);
+    next_rd_ready <= chance(ready_next_pct);
+
+    // page returns
+    if (free_valid && free_ready) begin
+      int page;
+      int event_id;
+      page = int'(free_page);
+      event_id = page_owner[page];
+      if (event_id < 0) begin
+        fail($sformatf("page %0d returned twice", page));
+      end else begin
+        if (ev_state[event_id] != EvTaken) begin
+          fail($sformatf("page %0d of event %0d returned outside its command", page, event_id));
+        end
+        if (ev_op[event_id] == OpReadout && !ev_reset_hit[event_id] &&
+            page_lines_read[page] != page_lines[page]) begin
+          fail($sformatf(
+               "page %0d returned after %0d of %0d lines",
+               page,
+               page_lines_read[page],
+               page_lines[page]
+               ));
+        end
+        page_owner[page] = -1;
+        ev_pages_freed[event_id]++;
+        pool.push_back(page);
+      end
+    end
+    free_ready <= chance(ready_free_pct);
+
+    // readout sink
+    if (rdo_valid && rdo_ready) begin
+      if (measure_util) begin
+        if (!util_started) begin
+          util_started = 1'b1;
+          util_first   = cycle;
+        end
+        util_words++;
+        util_last = cycle;
+      end
+      if (rdo_word.first && pause && !sink_offered) begin
+        fail("fragment started while pause was high");
+      end
+      if (rdo_word.first != (sink_words.size() == 0)) begin
+        fail("first flag out of place");
+      end
+      sink_words.push_back(rdo_word.data);
+      if (rdo_word.last) begin
+        check_fragment();
+        if (reset_active && sink_words[sink_words.size()-3][AbortBit]) begin
+          quiet_after_abort = 1'b1;
+        end
+        sink_words.delete();
+      end
+    end
+    if (!reset_active) quiet_after_abort = 1'b0;
+    if (quiet_after_abort && rdo_valid && !(rdo_word.last && rdo_ready)) begin
+      fail("readout valid after the abort trailer during the builder reset");
+    end
+    sink_offered = rdo_valid && !rdo_ready;
+    rdo_ready <= !sink_hold && chance(ready_sink_pct);
+
+    // DAQ pause in windows of several event times
+    if (pause_random) begin
+      if (pause_count > 0) begin
+        pause_count--;
+      end else begin
+        pause_count = pause ? pause_off_min + urand(pause_off_max - pause_off_min + 1) :
+            pause_on_min + urand(pause_on_max - pause_on_min + 1);
+        pause <= !pause;
+      end
+    end else begin
+      pause <= 1'b0;
+    end
+    if (pause) pause_cycles++;
+
+    mec_step();
+  endtask
+
+  // Event generation and command offer. It also runs while rst_n is low, so that a
+  // command can wait at the port for the first cycle after the reset.
+  task automatic mec_step();
+    if (gen_remaining > 0) begin
+      if (create_random_event() >= 0) gen_remaining--;
+    end
+
+    // command offer, held until taken
+    if (mec_queue.size() > 0 && (!mec_gate || (cmd_valid && !cmd_ready))) begin
+      int event_id;
+      event_id = mec_queue[0];
+      cmd_valid     <= 1'b1;
+      cmd.op        <= ev_op[event_id][0];
+      cmd.slot      <= slot_t'(ev_slot[event_id]);
+      cmd.link_mask <= ev_mask[event_id];
+      cmd.status    <= ev_status[event_id];
+    end else begin
+      cmd_valid <= 1'b0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
+          out_valid || rdo_valid || reset_active) begin
+        fail("a port is active during rst_n");
+      end
+      models_reset();
+      desc_rsp_valid <= 1'b0;
+      mem_rsp_valid  <= 1'b0;
+      next_rsp_valid <= 1'b0;
+      mec_step();
+    end else begin
+      model_step();
+    end
+    if (cycle > watchdog_limit) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+      finish_test();
+    end
+  end
+
+  // SEQUENCING HELPERS
+  function automatic bit all_done();
+    for (int event_id = 0; event_id < ev_count; event_id++) begin
+      if (ev_state[event_id] == EvCreated || ev_state[event_id] == EvTaken) return 1'b0;
+    end
+    return gen_remaining == 0 && readout_order.size() == 0 && bld_idle && rdo_idle &&
+        !reset_active && sink_words.size() == 0;
+  endfunction
+
+  task automatic wait_done();
+    do @(negedge clk); while (!all_done());
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic builder_reset();
+    @(negedge clk);
+    reset_req = 1'b1;
+    @(negedge clk);
+    reset_req = 1'b0;
+  endtask
+
+  task automatic wait_reset_end();
+    do @(negedge clk); while (reset_active);
+  endtask
+
+  function automatic void default_knobs();
+    gen_remaining   = 0;
+    gen_discard_pct = 0;
+    gen_force_op    = -1;
+    gen_len_min     = 1;
+    gen_len_max     = 300;
+    gen_zero_pct    = 0;
+    gen_mask_pct    = 100;
+    gen_corrupt_pct = 0;
+    gen_garbage_pad = 1'b0;
+    ready_desc_pct  = 100;
+    ready_mem_pct   = 100;
+    mem_burst_mode  = 1'b0;
+    ready_next_pct  = 100;
+    ready_free_pct  = 100;
+    ready_sink_pct  = 100;
+    sink_hold       = 1'b0;
+    pause_random    = 1'b0;
+    pause_on_min    = 0;
+    pause_on_max    = 0;
+    pause_off_min   = 0;
+    pause_off_max   = 0;
+    mec_gate        = 1'b0;
+    measure_util    = 1'b0;
+  endfunction
+
+  function automatic void random_ports(int percent);
+    ready_desc_pct = percent;
+    ready_mem_pct  = percent;
+    ready_next_pct = percent;
+    ready_free_pct = percent;
+    ready_sink_pct = percent;
+  endfunction
+
+  task automatic finish_test();
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s", test_name, first_error);
+      $fatal(1, "FAIL %s", test_name);
+    end
+  endtask
+
+  // final bookkeeping: every page back, nothing pending
+  task automatic final_checks();
+    if (pool.size() != NumPages) begin
+      fail($sformatf("%0d of %0d pages returned", pool.size(), NumPages));
+    end
+    for (int ring_index = 0; ring_index < Ring; ring_index++) begin
+      if (exp_used[ring_index]) fail("expected fragment never received");
+    end
+    if (!bld_idle || !rdo_idle) fail("builder or readout not idle at the end");
+    $display("events %0d, fragments %0d, aborted %0d, with CRC mismatch %0d, acks %0d", ev_count,
+             fragments_ok, fragments_aborted, fragments_mismatch, acked_count);
+  endtask
+
+  // TESTS
+  task automatic run_single();
+    int lens[NumLinks];
+    for (int link = 0; link < link_count; link++) lens[link] = 1 + urand(300);
+    @(negedge clk);
+    void'(create_event(OpReadout, '1, lens, 1'b0));
+    wait_done();
+    if (fragments_ok != 1) fail("single fragment not received");
+  endtask
+
+  task automatic run_odd_zero();
+    int lens[NumLinks];
+    int choices[$] = '{0, 1, 2, 3, 4, 5, 7, 127, 128, 129, 255, 256, 257, 511, 1023, 2047, 2048};
+    gen_garbage_pad = 1'b1;
+    random_ports(70);
+    // a slow next table makes line fetch wait at page ends
+    ready_next_pct = 2;
+    for (int round = 0; round < 12; round++) begin
+      link_mask_t mask;
+      mask = (round < 4) ? '1 : link_mask_t'($urandom());
+      for (int link = 0; link < link_count; link++) begin
+        lens[link] = choices[urand(choices.size())];
+        if (round == 0) lens[link] = (link % 2 == 0) ? 0 : 2 * link + 1;
+        if (round == 1) lens[link] = 2 * urand(200) + 1;
+        if (round == 2) lens[link] = 0;
+      end
+      do @(negedge clk); while (create_event(OpReadout, mask, lens, 1'b0) < 0);
+    end
+    wait_done();
+    if (fragments_ok != 12) fail("not every fragment received");
+  endtask
+
+  task automatic run_utilization();
+    real utilization;
+    gen_len_min    = 128;
+    gen_len_max    = 1024;
+    gen_remaining  = 40;
+    mem_burst_mode = 1'b1;
+    ready_mem_pct  = 60;
+    measure_util   = 1'b1;
+    wait_done();
+    utilization = real'(util_words) / real'(util_last - util_first + 1);
+    $display("utilization %0.3f%% (%0d words in %0d cycles)", 100.0 * utilization, util_words,
+             util_last - util_first + 1);
+    if (fragments_ok != 40) fail("not every fragment received");
+    if (utilization < 0.99) fail($sformatf("utilization %0.3f%% below 99%%", 100.0 * utilization));
+  endtask
+
+  task automatic run_backpressure();
+    gen_len_min     = 0;
+    gen_len_max     = 700;
+    gen_zero_pct    = 10;
+    gen_mask_pct    = 80;
+    gen_discard_pct = 30;
+    gen_garbage_pad = 1'b1;
+    gen_remaining   = 60;
+    random_ports(60);
+    mem_burst_mode = 1'b1;
+    pause_random   = 1'b1;
+    pause_on_min   = 2000;
+    pause_on_max   = 8000;
+    pause_off_min  = 500;
+    pause_off_max  = 4000;
+    wait_done();
+    $display("pause high in %0d cycles", pause_cycles);
+    if (pause_cycles < 5000) fail("pause never held for several event times");
+  endtask
+
+  task automatic run_discard_behind();
+    int lens[NumLinks];
+    int readout_id;
+    int discards[$];
+    ready_sink_pct = 30;
+    for (int link = 0; link < link_count; link++) lens[link] = 800 + urand(400);
+    @(negedge clk);
+    readout_id = create_event(OpReadout, '1, lens, 1'b0);
+    for (int index = 0; index < 3; index++) begin
+      for (int link = 0; link < link_count; link++) lens[link] = urand(600);
+      discards.push_back(create_event(OpDiscard, link_mask_t'($urandom()) | 12'h001, lens, 1'b0));
+    end
+    wait_done();
+    if (discard_ack_order.size() != 3 || readout_ack_order.size() != 1) begin
+      fail("acknowledges missing");
+    end else begin
+      foreach (discards[index]) begin
+        if (ev_ack_cycle[discards[index]] >= ev_ack_cycle[readout_id]) begin
+          fail($sformatf("discard %0d did not finish before the readout", discards[index]));
+        end
+      end
+    end
+  endtask
+
+  task automatic run_corrupt();
+    gen_len_min     = 1;
+    gen_len_max     = 400;
+    gen_corrupt_pct = 100;
+    gen_remaining   = 10;
+    random_ports(80);
+    wait_done();
+    if (fragments_mismatch != 10) begin
+      fail($sformatf("%0d of 10 fragments flagged a CRC mismatch", fragments_mismatch));
+    end
+  endtask
+
+  // Builder resets at random points of a mixed stream, with discards behind.
+  task automatic run_reset_stream();
+    gen_len_min     = 0;
+    gen_len_max     = 900;
+    gen_zero_pct    = 5;
+    gen_mask_pct    = 85;
+    gen_discard_pct = 35;
+    gen_remaining   = 80;
+    random_ports(75);
+    mem_burst_mode = 1'b1;
+    for (int round = 0; round < 16; round++) begin
+      wait_cycles(200 + urand(3000));
+      builder_reset();
+      wait_reset_end();
+    end
+    wait_done();
+    if (fragments_aborted == 0) fail("no fragment was cut by a builder reset");
+  endtask
+
+  // Builder reset with commands queued behind the fragment, or with a discard walk
+  // running.
+  task automatic run_reset_discard();
+    int lens[NumLinks];
+    int streaming_id;
+    int behind[$];
+    for (int round = 0; round < 6; round++) begin
+      ready_sink_pct = 50;
+      ready_next_pct = (round < 3) ? 100 : 20;
+      ready_free_pct = (round < 3) ? 100 : 30;
+      behind.delete();
+      mec_gate = 1'b1;
+      @(negedge clk);
+      for (int link = 0; link < link_count; link++) lens[link] = 300 + urand(700);
+      streaming_id = create_event(OpReadout, '1, lens, 1'b0);
+      if (round < 3) begin
+        // a readout prepared ahead, then a discard and a readout behind it
+        for (int link = 0; link < link_count; link++) lens[link] = urand(300);
+        behind.push_back(create_event(OpReadout, '1, lens, 1'b0));
+        for (int link = 0; link < link_count; link++) lens[link] = 200 + urand(800);
+        behind.push_back(create_event(OpDiscard, '1, lens, 1'b0));
+        for (int link = 0; link < link_count; link++) lens[link] = urand(300);
+        behind.push_back(create_event(OpReadout, '1, lens, 1'b0));
+        mec_gate = 1'b0;
+        do @(negedge clk); while (ev_state[streaming_id] != EvTaken);
+        wait_cycles(30 + urand(100));
+        foreach (behind[index]) begin
+          if (ev_state[behind[index]] != EvCreated) fail("command behind the fragment taken");
+        end
+      end else begin
+        // a long discard walk runs when the reset arrives
+        for (int link = 0; link < link_count; link++) lens[link] = 1200 + urand(848);
+        behind.push_back(create_event(OpDiscard, '1, lens, 1'b0));
+        mec_gate = 1'b0;
+        do @(negedge clk); while (ev_state[behind[0]] != EvTaken);
+        wait_cycles(2 + urand(20));
+        if (ev_state[behind[0]] != EvTaken) fail("discard walk ended before the reset");
+      end
+      builder_reset();
+      wait_reset_end();
+      if (round >= 3 && ev_state[behind[0]] != EvDone) fail("discard walk not finished first");
+      wait_done();
+      foreach (behind[index]) begin
+        if (ev_reset_hit[behind[index]] && round < 3) fail("reset hit a queued command");
+      end
+    end
+    if (fragments_aborted < 3) fail("fragments not cut by the builder reset");
+  endtask
+
+  // Line fetch has read all of event k, the DAQ stalls, event k+1 is queued.
+  task automatic run_reset_case4();
+    int lens[NumLinks];
+    int first_id;
+    int second_id;
+    for (int round = 0; round < 4; round++) begin
+      @(negedge clk);
+      for (int link = 0; link < link_count; link++) lens[link] = 1 + urand(12);
+      first_id  = create_event(OpReadout, '1, lens, 1'b0);
+      second_id = create_event(OpReadout, '1, lens, 1'b0);
+      do
+      @(negedge clk);
+      while (ev_state[first_id] != EvTaken || ev_lines_read[first_id] != ev_lines_total[first_id]);
+      sink_hold = 1'b1;
+      wait_cycles(40 + 10 * round);
+      if (ev_state[second_id] != EvCreated) fail("second readout taken before the first closed");
+      builder_reset();
+      wait_cycles(20);
+      sink_hold = 1'b0;
+      wait_reset_end();
+      wait_done();
+      if (!ev_reset_hit[first_id] || ev_reset_hit[second_id]) fail("reset hit the wrong event");
+    end
+    if (fragments_aborted != 4) fail($sformatf("%0d of 4 fragments aborted", fragments_aborted));
+    if (fragments_ok != 4) fail("readouts behind the reset not sent");
+  endtask
+
+  // A command arrives in the first cycle after the builder leaves reset.
+  task automatic run_reset_first_cycle();
+    int lens[NumLinks];
+    int event_id;
+    for (int round = 0; round < 8; round++) begin
+      int op;
+      op = (round % 2 == 1) ? OpReadout : OpDiscard;
+      for (int link = 0; link < link_count; link++) lens[link] = urand(500);
+      if (round >= 4) begin
+        // traffic in progress
+        event_id = create_event(OpReadout, '1, lens, 1'b0);
+        do @(negedge clk); while (ev_state[event_id] != EvTaken);
+        wait_cycles(20 + urand(200));
+      end
+      mec_gate = 1'b1;
+      builder_reset();
+      // the command is offered during the reset or in the first cycle after it
+      if (round % 4 < 2) begin
+        event_id = create_event(op, '1, lens, 1'b0);
+        mec_gate = 1'b0;
+        wait_reset_end();
+        reset_end_cycle = cycle;
+      end else begin
+        // peek at the reset end only to time the stimulus
+        while (!u_builder.reset_done) @(negedge clk);
+        event_id = create_event(op, '1, lens, 1'b0);
+        mec_gate = 1'b0;
+        @(negedge clk);
+        if (reset_active) fail("reset still active");
+        reset_end_cycle = cycle;
+      end
+      wait_done();
+      if (op == OpDiscard && ev_take_cycle[event_id] != reset_end_cycle + 1) begin
+        fail($sformatf(
+             "discard taken %0d cycles after the reset", ev_take_cycle[event_id] - reset_end_cycle
+             ));
+      end
+    end
+  endtask
+
+  // rst_n in mid-stream, then a command in the first cycle after it.
+  task automatic run_rst_mid_stream();
+    int event_id;
+    longint release_cycle;
+    gen_len_min     = 0;
+    gen_len_max     = 800;
+    gen_discard_pct = 30;
+    gen_mask_pct    = 90;
+    random_ports(80);
+    for (int round = 0; round < 6; round++) begin
+      gen_remaining = 12;
+      wait_cycles(500 + urand(4000));
+      #3;
+      rst_n = 1'b0;
+      gen_remaining = 0;
+      wait_cycles(3);
+      // a command waits at the port from the last cycle of the reset
+      gen_force_op  = (round % 2 == 1) ? OpReadout : OpDiscard;
+      gen_remaining = 1;
+      @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      release_cycle = cycle;
+      event_id = ev_count - 1;
+      gen_force_op = -1;
+      if (ev_state[event_id] != EvCreated) fail("no command waiting after rst_n");
+      wait_cycles(2);
+      if (ev_op[event_id] == OpDiscard && ev_take_cycle[event_id] != release_cycle + 1) begin
+        fail("discard not taken in the first cycle after rst_n");
+      end
+      if (ev_op[event_id] == OpReadout && ev_state[event_id] != EvCreated) begin
+        fail("readout taken before its record was read");
+      end
+    end
+    gen_remaining = 10;
+    wait_done();
+  endtask
+
+  task automatic run_random();
+    gen_len_min     = 0;
+    gen_len_max     = 2048;
+    gen_zero_pct    = 10;
+    gen_mask_pct    = 70;
+    gen_discard_pct = 30;
+    gen_corrupt_pct = 10;
+    gen_garbage_pad = 1'b1;
+    gen_remaining   = 120;
+    random_ports(70);
+    pause_random  = 1'b1;
+    pause_on_min  = 100;
+    pause_on_max  = 3000;
+    pause_off_min = 1000;
+    pause_off_max = 8000;
+    for (int round = 0; round < 8; round++) begin
+      wait_cycles(1000 + urand(10000));
+      builder_reset();
+      wait_reset_end();
+    end
+    wait_done();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_kind)) test_kind = "single";
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"builder_", test_kind};
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle             = 0;
+    errors            = 0;
+    link_count        = NumLinks;
+    header_link_count = MaxLinks;
+    slot_count        = NumSlots;
+    watchdog_limit    = 2_000_000;
+    default_knobs();
+    ev_count = 0;
+    acked_count = 0;
+    fragments_ok = 0;
+    fragments_aborted = 0;
+    fragments_mismatch = 0;
+    pause_count = 0;
+    pause_cycles = 0;
+    util_words = 0;
+    util_started = 1'b0;
+    for (int ring_index = 0; ring_index < Ring; ring_index++) exp_used[ring_index] = 1'b0;
+    for (int page = 0; page < NumPages; page++) next_table[page] = page_t'($urandom());
+    reset_req = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    desc_rd_ready = 1'b0;
+    mem_rd_ready = 1'b0;
+    next_rd_ready = 1'b0;
+    free_ready = 1'b0;
+    rdo_ready = 1'b0;
+    pause = 1'b0;
+    desc_rsp_valid = 1'b0;
+    mem_rsp_valid = 1'b0;
+    next_rsp_valid = 1'b0;
+    desc_rsp = '0;
+    mem_rsp = '0;
+    next_rsp = '0;
+    rst_n = 1'b0;
+    models_reset();
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    case (test_kind)
+      "single": run_single();
+      "odd_zero": run_odd_zero();
+      "utilization": run_utilization();
+      "backpressure": run_backpressure();
+      "discard_behind": run_discard_behind();
+      "corrupt": run_corrupt();
+      "reset_stream": run_reset_stream();
+      "reset_discard": run_reset_discard();
+      "reset_case4": run_reset_case4();
+      "reset_first_cycle": run_reset_first_cycle();
+      "rst_mid_stream": run_rst_mid_stream();
+      "random": run_random();
+      default: fail($sformatf("unknown test %s", test_kind));
+    endcase
+    final_checks();
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,386 @@
+// Packer stage of the builder: fragment words, section CRC checks and readout acks.
+module tev_bld_pack #(
+    parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
+    parameter type bld_word_t = tev_pkg::bld_word_t
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic hold,  // builder reset: start nothing
+    input logic abort,  // builder reset: cut the fragment
+    // prepared readout
+    input logic prepared,
+    input tev_pkg::trig_rec_t record,
+    input tev_pkg::trig_status_t record_status,
+    input tev_pkg::link_mask_t record_mask,
+    input tev_pkg::slot_t record_slot,
+    output logic start,
+    output logic record_release,
+    // descriptors of the running readout
+    input tev_pkg::sec_desc_t descs[Cfg.NumLinks],
+    input logic [Cfg.NumLinks-1:0] desc_loaded,
+    input logic lines_done,  // line fetch idle
+    // read data
+    input logic rsp_valid,
+    input tev_pkg::line_data_t rsp_line,
+    output logic line_pop,
+    // readout interface
+    output logic out_valid,
+    output bld_word_t out_word,
+    input logic out_ready,
+    output logic ack_valid,
+    output tev_pkg::slot_t ack_slot,
+    output logic idle
+);
+
+  import tev_pkg::*;
+  import tev_crc_pkg::*;
+
+  localparam int unsigned HeaderWords = 20;
+  localparam int unsigned HeaderLinkBase = 8;
+  localparam int unsigned HeaderIndexWidth = $clog2(HeaderWords);
+  localparam logic [7:0] HeaderMarker = 8'hA5;
+  localparam logic [3:0] FormatVersion = 4'h1;
+  localparam logic [31:0] EndPair = {EndWord, EndWord};
+  localparam int unsigned EofAbortBit = 16;  // same place as the abort bit of T0
+
+  typedef logic [HeaderIndexWidth-1:0] header_index_t;
+  typedef logic [Cfg.NumLinks-1:0] links_t;
+
+  typedef enum logic [2:0] {
+    PackIdle,
+    PackHeader,
+    PackSection,
+    PackCrc,
+    PackEof
+  } pack_state_e;
+
+  pack_state_e   state_q;
+  header_index_t header_index_q;
+  slot_t         slot_q;
+  links_t        mask_q;
+  links_t        remaining_q;  // links after link_q in this phase
+  link_id_t      link_q;
+  sec_len_t      words_left_q;
+  logic          upper_q;  // upper half of the line goes next
+  crc_t          crc_q;
+  link_mask_t    mismatch_q;
+  logic          out_valid_q;
+  bld_word_t     out_word_q;
+  logic          ack_pending_q;
+
+  function automatic link_id_t first_link(links_t links);
+    link_id_t index;
+    index = '0;
+    for (int link = Cfg.NumLinks - 1; link >= 0; link--) begin
+      if (links[link]) begin
+        index = link_id_t'(link);
+      end
+    end
+    return index;
+  endfunction
+
+  // READ DATA
+  logic                                         line_valid;
+  line_data_t                                   line_data;
+  logic                                         fifo_ready;
+  logic       [$clog2(Cfg.ReadDataDepth+1)-1:0] line_level;
+
+  tev_fifo #(
+      .Depth (Cfg.ReadDataDepth),
+      .data_t(line_data_t)
+  ) u_read_data (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rsp_valid),
+      .in_ready (fifo_ready),
+      .in_data  (rsp_line),
+      .out_valid(line_valid),
+      .out_ready(line_pop),
+      .out_data (line_data),
+      .level    (line_level)
+  );
+
+  // HEADER WORDS
+  header_index_t        header_index;
+  link_id_t             header_link;
+  logic          [31:0] header_data;
+  logic                 header_ready;
+
+  assign header_index = (state_q == PackIdle) ? '0 : header_index_q;
+  assign header_link  = link_id_t'(header_index - header_index_t'(HeaderLinkBase));
+
+  always_comb begin
+    header_ready = 1'b1;
+    header_data  = '0;
+    case (header_index)
+      0: header_data = {HeaderMarker, FormatVersion, 4'h0, 8'(HeaderWords), 4'h0, record.cluster};
+      1: header_data = {record_status, record.evt};
+      2: header_data = {4'h0, record_mask, 4'h0, record.bc};
+      3: header_data = record.orbit;
+      4: header_data = record.classes[31:0];
+      5: header_data = record.classes[63:32];
+      6: header_data = record.classes[95:64];
+      7: header_data = {28'h0, record.classes[99:96]};
+      default: begin
+        if ((32'(header_link) < Cfg.NumLinks) && mask_q[header_link]) begin
+          header_ready = desc_loaded[header_link];
+          header_data  = {descs[header_link].flags, 12'h000, descs[header_link].len};
+        end
+      end
+    endcase
+  end
+
+  // SECTION WORDS
+  logic [31:0] payload_data;
+  logic        payload_last;  // last payload word of the section
+  crc_t        payload_crc;
+  crc_t        section_crc;
+
+  assign payload_last = words_left_q <= sec_len_t'(1);
+  assign payload_data = {
+    payload_last ? 16'h0000 : (upper_q ? line_data[63:48] : line_data[31:16]),
+    upper_q ? line_data[47:32] : line_data[15:0]
+  };
+  assign payload_crc = payload_last ? crc32_update16(
+      crc_q, payload_data[15:0]
+  ) : crc32_update32(
+      crc_q, payload_data
+  );
+  assign section_crc = crc32_final(crc32_update32(crc_q, EndPair));
+
+  // NEXT WORD
+  logic      advance;
+  logic      word_valid;
+  bld_word_t word;
+  logic      load;
+
+  assign advance = !out_valid_q || out_ready;
+
+  always_comb begin
+    word       = '0;
+    word_valid = 1'b0;
+    unique case (state_q)
+      PackIdle: begin
+        word_valid = prepared && lines_done && !hold && !ack_pending_q;
+        word.data  = header_data;
+        word.first = 1'b1;
+      end
+      PackHeader: begin
+        word_valid = header_ready;
+        word.data  = header_data;
+      end
+      PackSection: begin
+        if (words_left_q != '0) begin
+          word_valid = line_valid;
+          word.data  = payload_data;
+        end else begin
+          word_valid = 1'b1;
+          word.data  = EndPair;
+        end
+      end
+      PackCrc: begin
+        word_valid = 1'b1;
+        word.data  = descs[link_q].crc;
+      end
+      PackEof: begin
+        word_valid = 1'b1;
+        word.eof   = 1'b1;
+        word.data  = 32'(mismatch_q);
+      end
+    endcase
+
+    // The word after the one on offer closes the fragment.
+    if (abort && (state_q != PackIdle)) begin
+      word                   = '0;
+      word_valid             = 1'b1;
+      word.eof               = 1'b1;
+      word.data              = 32'(mismatch_q);
+      word.data[EofAbortBit] = 1'b1;
+    end
+  end
+
+  assign load = advance && word_valid;
+  assign start = load && (state_q == PackIdle);
+  assign record_release = load && !abort && (state_q == PackHeader) &&
+      (header_index_q == header_index_t'(HeaderLinkBase - 1));
+
+  // Lines left in the FIFO by a cut fragment are dropped during the reset.
+  logic payload_load;
+
+  assign payload_load = load && !abort && (state_q == PackSection) && (words_left_q != '0);
+  assign line_pop = abort ? line_valid :
+      (payload_load && (upper_q || (words_left_q <= sec_len_t'(2))));
+
+  // SEQUENCE
+  logic   section_entry;  // first section follows the header
+  logic   section_end;
+  logic   crc_step;
+  links_t entry_links;
+
+  assign section_entry = load && !abort && (state_q == PackHeader) &&
+      (header_index_q == header_index_t'(HeaderWords - 1));
+  assign section_end = load && !abort && (state_q == PackSection) && (words_left_q == '0);
+  assign crc_step = load && !abort && (state_q == PackCrc);
+  assign entry_links = section_entry ? mask_q : remaining_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q        <= PackIdle;
+      header_index_q <= '0;
+      slot_q         <= '0;
+      mask_q         <= '0;
+      remaining_q    <= '0;
+      link_q         <= '0;
+      words_left_q   <= '0;
+      upper_q        <= 1'b0;
+      mismatch_q     <= '0;
+    end else if (load) begin
+      if (abort) begin
+        state_q <= PackIdle;
+      end else begin
+        unique case (state_q)
+          PackIdle: begin
+            state_q        <= PackHeader;
+            header_index_q <= header_index_t'(1);
+            slot_q         <= record_slot;
+            mask_q         <= record_mask[Cfg.NumLinks-1:0];
+            mismatch_q     <= '0;
+          end
+          PackHeader: begin
+            header_index_q <= header_index_q + 1'b1;
+          end
+          PackSection: begin
+            if (words_left_q != '0) begin
+              words_left_q <= payload_last ? '0 : words_left_q - sec_len_t'(2);
+              upper_q      <= !upper_q;
+            end else begin
+              mismatch_q[link_q] <= section_crc != descs[link_q].crc;
+            end
+          end
+          PackCrc: ;
+          PackEof: begin
+            state_q <= PackIdle;
+          end
+        endcase
+
+        // next section, or the CRC words after the last one
+        if (section_entry || section_end) begin
+          if (entry_links != '0) begin
+            state_q      <= PackSection;
+            link_q       <= first_link(entry_links);
+            remaining_q  <= entry_links & (entry_links - 1'b1);
+            words_left_q <= descs[first_link(entry_links)].len;
+            upper_q      <= 1'b0;
+          end else if (section_end) begin
+            state_q     <= PackCrc;
+            link_q      <= first_link(mask_q);
+            remaining_q <= mask_q & (mask_q - 1'b1);
+          end else begin
+            state_q <= PackEof;
+          end
+        end
+
+        if (crc_step) begin
+          if (remaining_q != '0) begin
+            link_q      <= first_link(remaining_q);
+            remaining_q <= remaining_q & (remaining_q - 1'b1);
+          end else begin
+            state_q <= PackEof;
+          end
+        end
+      end
+    end
+  end
+
+  // section CRC over payload and END words
+  always_ff @(posedge clk) begin
+    if (section_entry || section_end) begin
+      crc_q <= crc32_init();
+    end else if (payload_load) begin
+      crc_q <= payload_crc;
+    end
+  end
+
+  // OUTPUT REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (advance) begin
+      out_valid_q <= word_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      out_word_q <= word;
+    end
+  end
+
+  assign out_valid = out_valid_q;
+  assign out_word  = out_word_q;
+
+  // ACKNOWLEDGE
+  // The slot goes back once the last word is accepted and every page is returned.
+  logic eof_fire;
+
+  assign eof_fire  = out_valid_q && out_ready && out_word_q.eof;
+  assign ack_valid = (eof_fire || ack_pending_q) && lines_done;
+  assign ack_slot  = slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_pending_q <= 1'b0;
+    end else if (ack_valid) begin
+      ack_pending_q <= 1'b0;
+    end else if (eof_fire) begin
+      ack_pending_q <= 1'b1;
+    end
+  end
+
+  assign idle = (state_q == PackIdle) && !out_valid_q && !ack_pending_q && (line_level == '0);
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_word))
+  else $error("tev_bld_pack: word dropped or changed before it was accepted");
+
+  assert property (rsp_valid |-> fifo_ready)
+  else $error("tev_bld_pack: read-data FIFO overflow");
+
+  assert property (line_pop |-> line_valid)
+  else $error("tev_bld_pack: read-data FIFO underflow");
+
+  assert property (start |-> !out_valid_q || eof_fire)
+  else $error("tev_bld_pack: fragment started before the previous one closed");
+
+  assert property (out_valid && out_word.first |-> !out_word.eof)
+  else $error("tev_bld_pack: first word marked as end of fragment");
+
+  assert property ((state_q == PackIdle) && !abort |-> !line_valid)
+  else $error("tev_bld_pack: read data outside a fragment");
+
+  // Exactly one acknowledge per fragment.
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (start) begin
+      open_q <= 1'b1;
+    end else if (ack_valid) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  assert property (ack_valid |-> open_q)
+  else $error("tev_bld_pack: acknowledge without a fragment");
+
+  assert property (start |-> !open_q || ack_valid)
+  else $error("tev_bld_pack: two readouts in progress");
+`endif
+
+endmodule
