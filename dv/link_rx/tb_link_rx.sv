@@ -479,6 +479,91 @@ module tb_link_rx;
     end
   endtask
 
+  // Words between the END words of a section: whatever is not END, HEADER or IDLE is
+  // dropped and sets flag UNEXP_CTRL, data words included.
+  task automatic build_end_data();
+    cfg_cap = 40;
+    define_events(12, 0);
+    // one data word
+    push_item(ItemWaitQueued, 0);
+    push_header(0);
+    push_payload(5, 0);
+    push_end_word();
+    push_data(16'h1357);
+    push_end_word();
+    // several data words, one with a code error that is not counted
+    push_item(ItemWaitQueued, 1);
+    push_header(1);
+    push_payload(4, 0);
+    push_end_word();
+    push_data(16'h0000);
+    push_word(1'b0, 1'b1, 16'hBEEF, 1'b0);
+    push_data(16'h2000);
+    push_end_word();
+    // back to back, no gap on either side of the data word
+    push_item(ItemWaitQueued, 2);
+    push_header(2);
+    push_payload(3, 0);
+    push_word(1'b1, 1'b0, EndWord, 1'b1);
+    push_word(1'b0, 1'b0, 16'hFFFF, 1'b1);
+    push_word(1'b1, 1'b0, EndWord, 1'b1);
+    // empty section
+    push_item(ItemWaitQueued, 3);
+    push_header(3);
+    push_end_word();
+    push_data(16'h0001);
+    push_end_word();
+    // IDLE words alone set no flag
+    push_item(ItemWaitQueued, 4);
+    push_header(4);
+    push_payload(2, 0);
+    push_end_word();
+    push_control(CTRL_IDLE, 12'h000);
+    push_control(CTRL_IDLE, 12'hABC);
+    push_end_word();
+    // IDLE words around a data word
+    push_item(ItemWaitQueued, 5);
+    push_header(5);
+    push_payload(2, 0);
+    push_end_word();
+    push_control(CTRL_IDLE, 12'h000);
+    push_data(16'h4242);
+    push_control(CTRL_IDLE, 12'h000);
+    push_end_word();
+    // truncated section
+    push_item(ItemWaitQueued, 6);
+    push_header(6);
+    push_payload(45, 0);
+    push_end_word();
+    push_data(16'h9999);
+    push_end_word();
+    // rejected section
+    push_item(ItemWaitQueued, 7);
+    push_header(7);
+    push_payload(6, 0);
+    push_item(ItemReject, 7);
+    push_payload(3, 0);
+    push_end_word();
+    push_data(16'h7777);
+    push_end_word();
+    // data word, then the HEADER of the next event
+    push_item(ItemWaitQueued, 9);
+    push_header(8);
+    push_payload(7, 0);
+    push_end_word();
+    push_data(16'h0F0F);
+    push_section(9, 4);
+    // data word, then the deadline
+    push_item(ItemWaitQueued, 10);
+    push_header(10);
+    push_payload(8, 0);
+    push_end_word();
+    push_data(16'h3C3C);
+    push_item(ItemTimeout, 10);
+    push_end_word();
+    push_section(11, 3);
+  endtask
+
   task automatic build_cap();
     int unsigned lengths[] = '{129, 130, 131, 256, 128, 0, 1, 129, 130, 140};
     cfg_cap = 130;
@@ -633,6 +718,48 @@ module tb_link_rx;
     push_payload(3, 0);
     push_end();
     push_section(18, 4);
+  endtask
+
+  // Ahead by one into an event outside the link mask: the expected event closes
+  // MISSING, the masked event closes with no section and its header counts as stray.
+  // A gap after the header keeps a following data or END word out of the cycle in
+  // which the masked event closes.
+  task automatic build_ahead_masked();
+    bit pattern[] = '{1, 1, 0, 1, 1, 0, 1, 1, 0, 0, 1, 1, 0, 1};
+    logic [23:0] evt;
+    evt = 24'(rng(StreamTest));
+    foreach (pattern[index]) begin
+      void'(define_event(evt + 24'(index), 12'(rng(StreamTest) % cfg_orbit_len), pattern[index]));
+    end
+    push_section(0, 6);
+    // payload and END pair after the header
+    push_item(ItemWaitQueued, 2);
+    push_header(2);
+    push_item(ItemQuiet, 2);
+    push_payload(5, 0);
+    push_end();
+    push_section(3, 4);
+    // HEADER of the following event right after the header
+    push_item(ItemWaitQueued, 6);
+    push_header(5);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[6][23:16]}, 1'b1);
+    push_data(ev_evt[6][15:0]);
+    push_data({4'h0, aligned_bc(ev_bc[6])});
+    push_payload(3, 0);
+    push_end();
+    // the event after it is outside the mask too and closes at once
+    push_item(ItemWaitQueued, 9);
+    push_header(8);
+    push_item(ItemQuiet, 2);
+    push_payload(2, 0);
+    push_end();
+    push_section(10, 5);
+    // END pair only
+    push_item(ItemWaitQueued, 12);
+    push_header(12);
+    push_item(ItemQuiet, 2);
+    push_end();
+    push_section(13, 2);
   endtask
 
   task automatic build_link_reset();
@@ -818,11 +945,13 @@ module tb_link_rx;
       "stray": build_stray();
       "code_err": build_code_err();
       "unexp_ctrl": build_unexp_ctrl();
+      "end_data": build_end_data();
       "cap": build_cap();
       "timeout": build_timeout();
       "dead_link": build_dead_link();
       "reject": build_reject();
       "disabled": build_disabled();
+      "ahead_masked": build_ahead_masked();
       "link_reset": build_link_reset();
       "back_to_back": build_back_to_back();
       "mem_stall": build_mem_stall();

@@ -240,6 +240,11 @@ module tb_mem;
   logic       next_check;
   page_t      next_rd_expected;
 
+  // Read bursts: reads of the current burst still to come, and burst reads that met
+  // a line FIFO of three or more lines at their bank
+  int         read_burst_rest;
+  int         burst_reads_held;
+
   function automatic int count_free();
     int count;
     count = 0;
@@ -267,11 +272,26 @@ module tb_mem;
     sections_closed = 0;
     sections_read = 0;
     sections_discarded = 0;
+    read_burst_rest = 0;
   endtask
+
+  function automatic int bank_of(page_t page, line_idx_t line);
+    return (int'(page) + int'(line)) % Cfg.NumBanks;
+  endfunction
+
+  function automatic logic bank_writes(int bank);
+    for (int link = 0; link < NumLinks; link++) begin
+      if (wr_valid[link] && wr_ready[link] && bank_of(wr_req[link].page, wr_req[link].line) == bank)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // MONITOR
   always @(posedge clk) begin
     int index;
+    int read_bank;
+    int write_bank;
     int key;
     int pending_links;
     int chain_writes;
@@ -397,6 +417,26 @@ module tb_mem;
             fail($sformatf("read granted over link %0d holding %0d lines", link, fifo_level[link]));
           end
         end
+      end
+
+      // The rest of a burst keeps its bank only while no FIFO there holds three lines,
+      // and a bank that the read does not take is written.
+      read_bank = bank_of(rd_req.page, rd_req.line);
+      if (rd_valid && read_burst_rest != 0) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          write_bank = bank_of(wr_req[link].page, wr_req[link].line);
+          if (wr_valid[link] && fifo_level[link] >= 3 && write_bank == read_bank) begin
+            burst_reads_held++;
+            if (!bank_writes(read_bank)) begin
+              fail($sformatf("bank of link %0d holding %0d lines idle", link, fifo_level[link]));
+            end
+          end
+        end
+      end
+      if (!rd_valid) begin
+        read_burst_rest = 0;
+      end else if (rd_ready) begin
+        read_burst_rest = (read_burst_rest == 0) ? Cfg.ReadBurst - 1 : read_burst_rest - 1;
       end
 
       // Line reads
@@ -807,6 +847,89 @@ module tb_mem;
     builder_enable = 1'b1;
   endtask
 
+  // Continuous reads of written lines at one bank until stream_stop.
+  logic stream_stop;
+
+  task automatic read_stream(int addresses[$]);
+    int position;
+    position = 0;
+    while (!stream_stop) begin
+      @(negedge clk);
+      rd_valid    = 1'b1;
+      rd_req.page = page_t'(addresses[position] / PageLines);
+      rd_req.line = line_idx_t'(addresses[position] % PageLines);
+      rd_expected = memory_model[addresses[position]];
+      rd_check    = 1'b1;
+      do wait_cycle(); while (!rd_ready);
+      position = (position + 1) % addresses.size();
+    end
+    @(negedge clk);
+    rd_valid = 1'b0;
+  endtask
+
+  // Burst reads at the bank of a write whose FIFO holds exactly three lines. All pages
+  // but the spares are hoarded and link 0 has used its spares, so a three-line
+  // section waits in its FIFO until the test frees a page of its choice, whose bank
+  // the reads target. Each round frees the page one cycle later in the read bursts.
+  task automatic test_read_vs_urgent();
+    page_t page;
+    int    bank;
+    int    addresses[$];
+    discard_percent = 0;
+    read_gap = 0;
+    builder_enable = 1'b1;
+    builder_hoard = 1'b1;
+    for (int round = 0; round < (NumPages - InitialSpares) / NumLinks; round++) begin
+      for (int link = 0; link < NumLinks; link++) feed(link, WordsPerPage, 0);
+    end
+    for (int link = 0; link < (NumPages - InitialSpares) % NumLinks; link++) begin
+      feed(link, WordsPerPage, 0);
+    end
+    wait_idle();
+    if (free_count != 0) fail($sformatf("free count %0d after the drain", free_count));
+    feed(0, 1, 0);
+    feed(0, 1, 0);
+    wait_idle();
+    if (spare_count[0] != 0 || page_req != NumLinks'(1)) fail("link 0 not alone without spares");
+
+    for (int round = 0; round < 2 * Cfg.NumBanks; round++) begin
+      builder_enable = 1'b0;
+      feed(0, 3 * WordsPerLine, 0);
+      while (fifo_level[0] != 3) wait_cycle();
+      repeat (2) wait_cycle();
+      if (wr_valid[0] || fifo_level[0] != 3) fail("link 0 wrote its section without a spare");
+      page = pool.pop_front();
+      bank = int'(page) % Cfg.NumBanks;
+      addresses.delete();
+      foreach (pool[index]) begin
+        for (int line = 0; line < PageLines; line++) begin
+          if ((int'(pool[index]) + line) % Cfg.NumBanks == bank &&
+              memory_written[int'(pool[index])*PageLines+line]) begin
+            addresses.push_back(int'(pool[index]) * PageLines + line);
+          end
+        end
+        if (addresses.size() >= 64) break;
+      end
+      stream_stop = 1'b0;
+      fork
+        read_stream(addresses);
+        begin
+          repeat (round) wait_cycle();
+          owner[page] = OwnerBuilder;
+          free_one(page);
+          while (fifo_level[0] != 0) wait_cycle();
+          repeat (4) wait_cycle();
+          stream_stop = 1'b1;
+        end
+      join
+      builder_enable = 1'b1;
+      wait_idle();
+    end
+    builder_hoard = 1'b0;
+    $display("read_vs_urgent: %0d burst reads held off by a FIFO of three lines", burst_reads_held);
+    if (burst_reads_held == 0) fail("no burst read met a FIFO of three lines at its bank");
+  endtask
+
   // Reset under traffic, then a read and a next read in the first cycle after it
   // and a section start in the first cycle after fill_done.
   task automatic test_reset();
@@ -850,6 +973,8 @@ module tb_mem;
     lines_checked = 0;
     max_chain_writes = 0;
     max_pending_links = 0;
+    burst_reads_held = 0;
+    stream_stop = 1'b0;
     rd_valid = 1'b0;
     rd_check = 1'b1;
     next_check = 1'b1;
@@ -878,6 +1003,7 @@ module tb_mem;
       "drain": test_drain();
       "convoy": test_convoy();
       "reset": test_reset();
+      "read_vs_urgent": test_read_vs_urgent();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
