@@ -95,7 +95,7 @@ synth:
 	@test $(words $(TOP)) -eq 1 || { echo "synth: give one TOP"; exit 1; }
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/syn DESIGN_NAME=$(TOP) synth
-	@cat $(abspath $(BUILD))/syn/reports/ihp-sg13g2/tev/base/synth_stat.txt
+	syn/area.sh $(abspath $(BUILD))/syn/reports/ihp-sg13g2/tev/base/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD)
