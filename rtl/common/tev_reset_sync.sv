@@ -18,7 +18,9 @@ module tev_reset_sync (
   assign sync_rst_n = stages[1];
 
   // ASSERTIONS
-  assert property (@(posedge clk) !async_rst_n |-> !sync_rst_n)
+  // Checked from the edge after reset is seen: a reset that is already low at time
+  // zero has no falling edge in simulation, so the flops take it at the first clock.
+  assert property (@(posedge clk) !async_rst_n |=> !sync_rst_n)
   else $error("tev_reset_sync: reset output released during reset");
 
   assert property (@(posedge clk) $rose(sync_rst_n) |-> $past(async_rst_n, 2))

@@ -1,0 +1,157 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the
+requirements and the plan. A second review of the plan and the protocol models
+added more cases. Every row below was fixed in the plan or the design, and each has
+a test or a run that fails without the fix. Tests are named as in ``dv/*/tests.list``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The free list was threaded through the next table. When it ran empty, its head
+       was loaded from a stale next entry of a page that a link held as a spare, and a
+       later grant handed out a page of a stored chain, so one page had two owners.
+     - data corruption
+     - The free list is a FIFO of page numbers in its own one-read one-write macro,
+       empty by count.
+     - ``model/pages.m`` (one owner per page); ``mem_drain_refill`` (free pages
+       drained to zero and refilled, ownership bitmap); ``top_r1_page_drain``
+   * - R2
+     - Every section opened a fresh page and pops were serial. Back-to-back short
+       sections on twelve links asked for more than one page a cycle, and the line
+       FIFOs of healthy links overflowed.
+     - data corruption
+     - Pipelined pops from a prefetch queue, one grant a cycle, two spare pages per
+       link.
+     - ``mem_short_sections``; ``link_rx_back_to_back``; ``top_r2_one_line``
+   * - R3
+     - A lost END pair let the next HEADER be dropped as an unexpected control word,
+       so the next event's payload was stored under the current one up to the cap.
+     - data corruption
+     - A HEADER always closes the open section (flag NO_END) or abandons a consumed
+       one, and is then checked.
+     - ``link_rx_lost_end`` (also while truncating, rejected and stray);
+       ``top_link_errors``
+   * - R4
+     - A builder reset while event fetch held the next command lost it: its slot
+       stayed in readout, its pages leaked and an accepted event was never sent. A
+       half-done discard leaked pages or freed some twice.
+     - lost event, page leak, hang
+     - Event fetch takes a readout only when line fetch takes the event, and a
+       discard runs to its end before a reset takes effect.
+     - ``builder_reset_discard``; ``builder_reset_stream``; ``top_r4_builder_reset``
+   * - R5
+     - A cap raised while events were in flight let links store more pages than were
+       claimed, so available pages were overstated and a link later found no page.
+     - reserve negative, data corruption
+     - Caps, orbit length, windows and timeouts are locked while the run is enabled
+       or not idle (see case 3 below). The link mask is captured at L0.
+     - ``regs_locked``
+   * - R6
+     - A per-link timer that started only when the link reached the event let a dead
+       link time its events out one after another, holding the other links' data for
+       up to eight timeouts.
+     - stall, target missed
+     - A deadline per slot, set at L1A. A link past its expected slot's deadline
+       closes overdue events back to back.
+     - ``link_rx_dead_link``; ``top_r6_dead_link``
+   * - R7
+     - With one spare per link, a section ending just past a page crossing followed at
+       once by the next section made all twelve links ask for a page in one cycle, and
+       the last grant plus the bank wait exceeded what the line FIFO covers.
+     - data loss
+     - Two spare pages per link, not counted as free.
+     - ``mem_r7``; ``link_rx_page_cross``; ``top_r7_page_cross``
+   * - R8
+     - Busy was allowed up to four cycles after the L0. A legal L0 on the next bunch
+       took the last slot or claim before busy was seen, and the L0 the reserve was
+       kept for was refused.
+     - lost event, reserve broken
+     - L0 acceptance and busy come from next-state counts, and busy is high in the
+       cycle after the crossing L0.
+     - ``ctrl_busy_slot``; ``ctrl_busy_page``; ``ctrl_same_cycle``; assertions in
+       ``tev_busy``
+   * - R9
+     - Every L0 absorbed by the reserve was reported as "L0 while busy", so with that
+       code in the halt mask an ordinary busy episode stopped the run.
+     - false halt
+     - A trigger reaction time register. Only an L0 after busy has been high for
+       longer than that is reported.
+     - ``ctrl_reaction``
+
+Second review and protocol models
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - Twelve links in phase whose first pages share a residue modulo 8. At a page
+       crossing, link 11 moves to the bank of the other links' next line and waits
+       for each of them in turn at every line, so its backlog grows to five lines and
+       a word is lost, although no single wait exceeds eleven cycles.
+     - data loss
+     - Each bank grants the link with the fullest line FIFO first and rotates among
+       equal levels, and reads never take a bank from a FIFO holding three lines.
+     - ``mem_staircase`` (fails with rotating grants); ``mem_convoy``
+   * - S2
+     - One lost L1 decision made the checker drop every later decision, because each
+       one was compared with the head of the pending queue only.
+     - lost events
+     - A decision is compared with every pending event at its level. A match behind
+       the head times out the older events at once and applies to its own event.
+     - ``ctrl_lost_decision``; ``model/slots.m``
+   * - S3
+     - A cap changed after stopping the run, with an event still in flight, made the
+       claim returned at its close larger or smaller than the pages it had used, so
+       the count of available pages stayed wrong.
+     - reserve negative, data loss
+     - Locked registers can be written only while ``RUN_EN`` is clear and every slot
+       is free with no claim outstanding (``STATUS.RUN_IDLE``).
+     - ``regs_locked``; ``ctrl_run_idle``
+   * - S4
+     - Line fetch took event k+1 while the packer still had to finish event k, so a
+       builder reset hit two readouts and only one was recovered.
+     - lost event, page leak
+     - Line fetch takes a readout only after the previous event's end of fragment has
+       been handed to the readout interface.
+     - ``builder_reset_case4``
+   * - S5
+     - A header for event 20 with a corrupted event counter that read 21 was taken as
+       the ahead-by-one header, so event 20's payload shipped as event 21.
+     - wrong data in a fragment
+     - The link skips to the next event only when both its event counter and its
+       aligned bunch counter match. Any other mismatching header is stray.
+     - ``link_rx_ahead``
+   * - S6
+     - A section closed by a timeout, a new header or a link reset had a CRC without
+       the END words, while the builder recomputed it with them, so good memory was
+       reported as corrupted.
+     - false error
+     - The section CRC always covers the stored payload followed by two canonical END
+       words, added at the close however the section ends.
+     - ``link_rx_timeout``; ``link_rx_lost_end``; ``top_corner_no_end``
+   * - S7
+     - Charging a page to its event's claim when a section starts to fill it counts a
+       page that is still owed to a link as available. The page-ownership model
+       reaches a state with available pages at minus one.
+     - reserve negative
+     - The claim is charged when the allocator grants the link a new spare.
+     - ``model/pages.m``; ``ctrl_busy_page``; ``top_corner_reserve_exact``
