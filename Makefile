@@ -13,13 +13,14 @@ space := $(subst ,, )
 
 export BUILD_DIR := $(BUILD)
 
-.PHONY: help lint test elab model mutants mutants-ci synth clean
+.PHONY: help lint test elab model formal mutants mutants-ci synth clean
 
 help:
 	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
 	@echo "make test        all tests (dv/run.sh; dv/run.sh -k REGEX runs a subset)"
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       Murphi models in model/ with rumur"
+	@echo "make formal      SymbiYosys proofs in formal/ at small sizes"
 	@echo "make mutants     every row of mut/mutants.tsv; mutants-ci only the units in mut/ci_units.txt"
 	@echo "mut/draw.sh -n COUNT -t TEST [-c control|data] FILE...  appends mutants to the table"
 	@echo "mut/run.sh [-c] [-f TABLE] [ID...]                         runs mutants on copies"
@@ -80,6 +81,17 @@ model:
 	  rumur --scalarset-schedules off --output $(BUILD)/model/$$name.c $$model; \
 	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
 	  timeout 300 $(BUILD)/model/$$name; \
+	done
+
+# FORMAL
+# Every task must pass; sby exits non-zero on a failed, unknown or timed-out task.
+FORMAL_RUNS := page_alloc:prove,bmc,cover ctrl:order,reserve,cover busy:prove,cover retire:prove,cover
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for run in $(FORMAL_RUNS); do \
+	  proof=$${run%%:*}; tasks=$${run#*:}; \
+	  echo "sby $$proof $$tasks"; \
+	  TMPDIR=/tmp sby -f formal/$$proof.sby --prefix $(BUILD)/formal/$$proof $${tasks//,/ } || exit 1; \
 	done
 
 # MUTANTS

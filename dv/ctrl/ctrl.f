@@ -6,3 +6,4 @@ rtl/tev_busy.sv
 rtl/tev_ctrl.sv
 dv/ctrl/tb_ctrl_model.sv
 dv/ctrl/tb_ctrl.sv
+formal/tev_ctrl_sva.sv

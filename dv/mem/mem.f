@@ -10,3 +10,4 @@ dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_link.sv
 dv/mem/tb_mem.sv
 dv/mem/tb_desc_store.sv
+formal/tev_page_alloc_sva.sv

@@ -1,0 +1,440 @@
+// Formal harness of the page allocator: no page granted twice, lost or freed twice.
+module fv_page_alloc
+  import tev_pkg::*;
+  import fv_pkg::*;
+#(
+    localparam tev_cfg_t Cfg = FvCfgPageAlloc,
+    localparam int unsigned NumLinks = Cfg.NumLinks,
+    localparam int unsigned NumPages = Cfg.NumPages,
+    localparam int unsigned IndexWidth = $clog2(Cfg.NumPages)
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    // links
+    input logic         [NumLinks-1:0] consume,        // a spare page opens a chain
+    input logic         [NumLinks-1:0] next_wr_valid,
+    input next_wr_t     [NumLinks-1:0] next_wr,
+    // builder
+    input logic                        next_rd_valid,
+    input next_rd_req_t                next_rd,
+    input logic                        free_valid,
+    input page_t                       free_page
+);
+
+  localparam int unsigned SpareWidth = $clog2(Cfg.SparePages + 1);
+  localparam int unsigned ReadLatency = Cfg.NextReadLatency;
+  localparam int unsigned InitialGrants = Cfg.NumLinks * Cfg.SparePages;
+  localparam int unsigned InitialWidth = $clog2(InitialGrants + 1);
+  localparam int unsigned PrefetchDepth = 4;  // as in the unit
+  localparam int unsigned PrefetchWidth = $clog2(PrefetchDepth);
+  localparam int unsigned PlaceWidth = 4;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [SpareWidth-1:0] spare_count_t;
+  typedef logic [PrefetchWidth-1:0] prefetch_ptr_t;
+  typedef logic [PlaceWidth-1:0] place_count_t;
+
+  // UNIT
+  logic          [     NumLinks-1:0] page_req;
+  logic          [     NumLinks-1:0] page_grant;
+  page_t                             grant_page;
+  logic          [     NumLinks-1:0] next_wr_ready;
+  logic                              next_rd_ready;
+  logic                              next_rsp_valid;
+  next_rd_rsp_t                      next_rsp;
+  logic                              free_ready;
+  logic                              fill_done;
+  page_count_t                       free_count;
+  logic                              pop;
+  logic                              push;
+  logic                              list_write;
+  page_t                             list_wdata;
+
+  // internal state for the inductive invariants
+  logic                              active;
+  logic                              fill_complete;
+  index_t                            list_head;
+  index_t                            list_tail;
+  page_count_t                       list_count;
+  logic                              list_pin_we;
+  index_t                            list_pin_waddr;
+  page_t                             list_pin_wdata;
+  logic                              list_pin_re;
+  index_t                            list_pin_raddr;
+  logic                              list_dout_valid;
+  page_t                             list_dout;
+  page_t         [     NumPages-1:0] list_memory;
+  prefetch_ptr_t                     prefetch_read_ptr;
+  prefetch_ptr_t                     prefetch_write_ptr;
+  logic          [  PrefetchWidth:0] prefetch_count;
+  page_t         [PrefetchDepth-1:0] prefetch_entries;
+  logic          [ InitialWidth-1:0] initial_count;
+  logic                              next_pin_en;
+  logic                              next_pin_we;
+  page_t                             next_pin_addr;
+  page_t                             next_pin_wdata;
+  logic                              next_pin_read;
+  logic                              next_macro_read;
+  page_t                             next_dout;
+  page_t         [     NumPages-1:0] next_memory;
+
+  fv_page_alloc_wrap u_wrap (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .page_req          (page_req),
+      .page_grant        (page_grant),
+      .grant_page        (grant_page),
+      .next_wr_valid     (next_wr_valid),
+      .next_wr           (next_wr),
+      .next_wr_ready     (next_wr_ready),
+      .next_rd_valid     (next_rd_valid),
+      .next_rd           (next_rd),
+      .next_rd_ready     (next_rd_ready),
+      .next_rsp_valid    (next_rsp_valid),
+      .next_rsp          (next_rsp),
+      .free_valid        (free_valid),
+      .free_page         (free_page),
+      .free_ready        (free_ready),
+      .fill_done         (fill_done),
+      .free_count        (free_count),
+      .pop               (pop),
+      .push              (push),
+      .list_write        (list_write),
+      .list_wdata        (list_wdata),
+      .active            (active),
+      .fill_complete     (fill_complete),
+      .list_head         (list_head),
+      .list_tail         (list_tail),
+      .list_count        (list_count),
+      .list_pin_we       (list_pin_we),
+      .list_pin_waddr    (list_pin_waddr),
+      .list_pin_wdata    (list_pin_wdata),
+      .list_pin_re       (list_pin_re),
+      .list_pin_raddr    (list_pin_raddr),
+      .list_dout_valid   (list_dout_valid),
+      .list_dout         (list_dout),
+      .list_memory       (list_memory),
+      .prefetch_read_ptr (prefetch_read_ptr),
+      .prefetch_write_ptr(prefetch_write_ptr),
+      .prefetch_count    (prefetch_count),
+      .prefetch_entries  (prefetch_entries),
+      .initial_count     (initial_count),
+      .next_pin_en       (next_pin_en),
+      .next_pin_we       (next_pin_we),
+      .next_pin_addr     (next_pin_addr),
+      .next_pin_wdata    (next_pin_wdata),
+      .next_pin_read     (next_pin_read),
+      .next_macro_read   (next_macro_read),
+      .next_dout         (next_dout),
+      .next_memory       (next_memory)
+  );
+
+  // RESET
+  // The run starts in reset; later resets are free.
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  assume property (@(posedge clk) started || !rst_n);
+
+  // LINK SPARES
+  // A link asks while it holds fewer than its spares and opens chains only once the
+  // fill is done, as its input is ignored before.
+  spare_count_t spares[NumLinks];
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    logic opens;
+
+    assign page_req[link] = spares[link] < spare_count_t'(Cfg.SparePages);
+    assign opens = consume[link] && fill_done && spares[link] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spares[link] <= '0;
+      end else begin
+        spares[link] <= spares[link] + spare_count_t'(page_grant[link]) - spare_count_t'(opens);
+      end
+    end
+  end
+
+  // OWNERSHIP SHADOW
+  // owned: granted to a link and not yet freed by the builder. allocated: in the
+  // allocator (free list, its pipeline or the prefetch queue).
+  logic        [NumPages-1:0] owned;
+  logic        [NumPages-1:0] allocated;
+  logic                       granted;
+  index_t                     grant_index;
+  index_t                     free_index;
+  index_t                     write_index;
+  page_count_t                owned_count;
+
+  assign granted     = page_grant != '0;
+  assign grant_index = index_t'(grant_page);
+  assign free_index  = index_t'(free_page);
+  assign write_index = index_t'(list_wdata);
+
+  always_comb begin
+    owned_count = '0;
+    for (int unsigned page = 0; page < NumPages; page++) begin
+      owned_count = owned_count + page_count_t'(owned[page]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned     <= '0;
+      allocated <= '0;
+    end else begin
+      if (push) begin
+        owned[free_index] <= 1'b0;
+      end
+      if (granted) begin
+        owned[grant_index] <= 1'b1;
+      end
+      if (granted) begin
+        allocated[grant_index] <= 1'b0;
+      end
+      if (list_write) begin
+        allocated[write_index] <= 1'b1;
+      end
+    end
+  end
+
+  // HANDSHAKE HOLD
+  logic                        free_wait;
+  page_t                       free_held;
+  logic                        read_wait;
+  next_rd_req_t                read_held;
+  logic         [NumLinks-1:0] chain_wait;
+  next_wr_t     [NumLinks-1:0] chain_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_wait  <= 1'b0;
+      read_wait  <= 1'b0;
+      chain_wait <= '0;
+    end else begin
+      free_wait  <= free_valid && !free_ready;
+      read_wait  <= next_rd_valid && !next_rd_ready;
+      chain_wait <= next_wr_valid & ~next_wr_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    free_held  <= free_page;
+    read_held  <= next_rd;
+    chain_held <= next_wr;
+  end
+
+  // BUILDER AND LINK CONTRACTS
+  // The builder frees and reads only pages it holds, and a link chains only pages
+  // it holds. The builder has no event, so no page, before the fill is done.
+  // Requests stay valid and unchanged until taken.
+  assume property (@(posedge clk) !free_valid || (free_page < NumPages && owned[free_index]));
+  assume property (@(posedge clk) !free_valid || fill_done);
+  assume property (@(posedge clk) !free_wait || (free_valid && free_page == free_held));
+  assume property (@(posedge clk)
+      !next_rd_valid || (next_rd.page < NumPages && owned[index_t'(next_rd.page)]));
+  assume property (@(posedge clk) !read_wait || (next_rd_valid && next_rd == read_held));
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_chain
+    assume property (@(posedge clk) !next_wr_valid[link] ||
+        (next_wr[link].page < NumPages && next_wr[link].next < NumPages &&
+         owned[index_t'(next_wr[link].page)] && owned[index_t'(next_wr[link].next)]));
+    assume property (@(posedge clk) !chain_wait[link] ||
+        (next_wr_valid[link] && next_wr[link] == chain_held[link]));
+  end
+
+  // NEXT TABLE SHADOW
+  page_t [   NumPages-1:0] next_model;
+  logic  [   NumPages-1:0] next_known;
+  logic  [ReadLatency-1:0] read_pipe;
+  logic  [ReadLatency-1:0] read_pipe_known;
+  page_t [ReadLatency-1:0] read_pipe_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_known      <= '0;
+      read_pipe       <= '0;
+      read_pipe_known <= '0;
+    end else begin
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (next_wr_valid[link] && next_wr_ready[link]) begin
+          next_known[index_t'(next_wr[link].page)] <= 1'b1;
+        end
+      end
+      read_pipe       <= {read_pipe[ReadLatency-2:0], next_rd_valid && next_rd_ready};
+      read_pipe_known <= {read_pipe_known[ReadLatency-2:0], next_known[index_t'(next_rd.page)]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      if (next_wr_valid[link] && next_wr_ready[link]) begin
+        next_model[index_t'(next_wr[link].page)] <= next_wr[link].next;
+      end
+    end
+    read_pipe_next[0] <= next_model[index_t'(next_rd.page)];
+    for (int unsigned stage = 1; stage < ReadLatency; stage++) begin
+      read_pipe_next[stage] <= read_pipe_next[stage-1];
+    end
+  end
+
+  // GRANTS
+  assert property (@(posedge clk) !rst_n || (page_grant & (page_grant - 1'b1)) == '0);
+  assert property (@(posedge clk) !rst_n || (page_grant & ~page_req) == '0);
+  assert property (@(posedge clk) !rst_n || !granted || grant_page < NumPages);
+
+  // A page granted to a link is not granted again until the builder frees it.
+  assert property (@(posedge clk) !rst_n || !granted || !owned[grant_index]);
+
+  // ALLOCATOR SIDE
+  // No page enters the free list while the allocator already holds it, or while a
+  // link or the builder holds it.
+  assert property (@(posedge clk) !rst_n || !list_write || list_wdata < NumPages);
+  assert property (@(posedge clk) !rst_n || !list_write || !allocated[write_index]);
+  assert property (@(posedge clk) !rst_n || !list_write || !owned[write_index] || push);
+  assert property (@(posedge clk) !rst_n || (allocated & owned) == '0);
+
+  // COUNTS
+  // Pages held outside plus the free count make up every page once the fill is done.
+  assert property (@(posedge clk) !rst_n || !fill_done || free_count + owned_count == NumPages);
+  assert property (@(posedge clk) !rst_n || free_count + owned_count <= NumPages);
+  assert property (@(posedge clk) !rst_n || pop == (granted && fill_done));
+  assert property (@(posedge clk) !rst_n || push == (free_valid && free_ready));
+
+  // NEXT TABLE
+  assert property (@(posedge clk) !rst_n || next_rsp_valid == read_pipe[ReadLatency-1]);
+  assert property (@(posedge clk) !rst_n || !next_rsp_valid || !read_pipe_known[ReadLatency-1] ||
+      next_rsp.next == read_pipe_next[ReadLatency-1]);
+
+  // INDUCTIVE INVARIANTS
+  // Where each page sits inside the allocator: the free list between head and tail
+  // (a write still in the pin flops counts as done), the read in the pin flops, the
+  // read data register, the prefetch queue, or not yet written by the fill. With
+  // the owned pages every page is in exactly one place. These statements name the
+  // unit's internal state; they make the properties above provable by induction.
+  page_t [    NumPages-1:0] list_view;
+  page_t [    NumPages-1:0] next_view;
+  logic  [    NumPages-1:0] page_placed_once;
+  logic  [    NumPages-1:0] page_inside;
+  logic                     places_in_range;
+  logic  [InitialWidth-1:0] spare_total;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < NumPages; entry++) begin
+      list_view[entry] = (list_pin_we && list_pin_waddr == index_t'(entry)) ? list_pin_wdata :
+          list_memory[entry];
+      next_view[entry] = (next_pin_en && next_pin_we && index_t'(next_pin_addr) == index_t'(entry)) ?
+          next_pin_wdata : next_memory[entry];
+    end
+  end
+
+  always_comb begin
+    places_in_range = 1'b1;
+    for (int unsigned offset = 0; offset < NumPages; offset++) begin
+      if (offset < list_count && list_view[list_head+index_t'(offset)] >= NumPages) begin
+        places_in_range = 1'b0;
+      end
+    end
+    for (int unsigned offset = 0; offset < PrefetchDepth; offset++) begin
+      if (offset < prefetch_count &&
+          prefetch_entries[prefetch_read_ptr+prefetch_ptr_t'(offset)] >= NumPages) begin
+        places_in_range = 1'b0;
+      end
+    end
+    if (list_pin_re && list_memory[list_pin_raddr] >= NumPages) begin
+      places_in_range = 1'b0;
+    end
+    if (list_dout_valid && list_dout >= NumPages) begin
+      places_in_range = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned page = 0; page < NumPages; page++) begin
+      place_count_t places;
+      places = '0;
+      for (int unsigned offset = 0; offset < NumPages; offset++) begin
+        if (offset < list_count && list_view[list_head+index_t'(offset)] == page_t'(page)) begin
+          places = places + 1'b1;
+        end
+      end
+      for (int unsigned offset = 0; offset < PrefetchDepth; offset++) begin
+        if (offset < prefetch_count &&
+            prefetch_entries[prefetch_read_ptr+prefetch_ptr_t'(offset)] ==
+            page_t'(page)) begin
+          places = places + 1'b1;
+        end
+      end
+      if (list_pin_re && list_memory[list_pin_raddr] == page_t'(page)) begin
+        places = places + 1'b1;
+      end
+      if (list_dout_valid && list_dout == page_t'(page)) begin
+        places = places + 1'b1;
+      end
+      page_inside[page] = places != '0;
+      places = places + place_count_t'(owned[page]) +
+          place_count_t'(!fill_complete && page_t'(page) >= page_t'(list_tail));
+      page_placed_once[page] = places == place_count_t'(1);
+    end
+  end
+
+  always_comb begin
+    spare_total = '0;
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      spare_total = spare_total + InitialWidth'(spares[link]);
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || page_placed_once == '1);
+  assert property (@(posedge clk) !rst_n || allocated == page_inside);
+  assert property (@(posedge clk) !rst_n || fill_done || owned_count == page_count_t'(initial_count));
+  assert property (@(posedge clk) !rst_n || places_in_range);
+  assert property (@(posedge clk) !rst_n || list_count <= NumPages);
+  assert property (@(posedge clk) !rst_n || list_tail == list_head + index_t'(list_count));
+  assert property (@(posedge clk) !rst_n ||
+      free_count == list_count + page_count_t'(list_pin_re) + page_count_t'(list_dout_valid) +
+      page_count_t'(prefetch_count));
+  assert property (@(posedge clk) !rst_n ||
+      32'(prefetch_count) + 32'(list_pin_re) + 32'(list_dout_valid) <= PrefetchDepth);
+  assert property (@(posedge clk) !rst_n ||
+      prefetch_write_ptr == prefetch_read_ptr + prefetch_ptr_t'(prefetch_count));
+  assert property (@(posedge clk) !rst_n || !list_pin_we || list_pin_waddr == list_tail - 1'b1);
+  assert property (@(posedge clk) !rst_n || !list_pin_re || list_pin_raddr == list_head - 1'b1);
+  assert property (@(posedge clk) !rst_n || fill_complete || list_pin_we == (list_tail != '0));
+  assert property (@(posedge clk) !rst_n || active || (list_tail == '0 && list_count == '0 &&
+      !fill_complete && !list_pin_re && !list_dout_valid && prefetch_count == '0 &&
+      initial_count == '0 && !fill_done && !next_pin_read && !next_macro_read));
+  assert property (@(posedge clk) !rst_n || !fill_done || (fill_complete &&
+      initial_count == InitialGrants));
+  assert property (@(posedge clk) !rst_n || fill_done || initial_count == spare_total);
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_spare_invariant
+    assert property (@(posedge clk) !rst_n || spares[link] <= Cfg.SparePages);
+  end
+
+  assert property (@(posedge clk) !rst_n ||
+      !(list_pin_re && list_pin_we && list_pin_raddr == list_pin_waddr));
+
+  // Next-table reads in the pin flops and at the macro output
+  assert property (@(posedge clk) !rst_n || next_pin_read == read_pipe[0]);
+  assert property (@(posedge clk) !rst_n || next_macro_read == read_pipe[1]);
+  assert property (@(posedge clk) !rst_n || !next_pin_read || (next_pin_en && !next_pin_we));
+  assert property (@(posedge clk) !rst_n || !next_pin_read || !read_pipe_known[0] ||
+      next_memory[index_t'(next_pin_addr)] == read_pipe_next[0]);
+  assert property (@(posedge clk) !rst_n || !next_macro_read || !read_pipe_known[1] ||
+      next_dout == read_pipe_next[1]);
+
+  for (genvar page = 0; page < NumPages; page++) begin : g_next_invariant
+    assert property (@(posedge clk) !rst_n || !next_known[page] || next_view[page] == next_model[page]);
+  end
+
+  // REACHABILITY
+  cover property (@(posedge clk) rst_n && fill_done && push && pop);
+  cover property (@(posedge clk) rst_n && fill_done && free_count == '0);
+  cover property (@(posedge clk) rst_n && next_rsp_valid && read_pipe_known[ReadLatency-1]);
+
+endmodule

@@ -1,0 +1,34 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 30
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_fifo.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
+read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G BuilderBound=4 -G CheckOrder=0 -G CheckReserve=0
+hierarchy -top fv_ctrl
+proc
+flatten
+setundef -anyseq
+prep -top fv_ctrl
+memory_map
+opt -fast
+
+[files]
+rtl/tev_pkg.sv
+rtl/common/tev_fifo.sv
+rtl/tev_trig_rx.sv
+rtl/tev_mec.sv
+rtl/tev_busy.sv
+rtl/tev_ctrl.sv
+formal/fv_pkg.sv
+formal/fv_ctrl_wrap.sv
+formal/fv_ctrl.sv

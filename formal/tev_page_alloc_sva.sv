@@ -1,0 +1,197 @@
+// Checker of the page allocator: no page granted twice, lost or freed twice, and chain pointers kept.
+module tev_page_alloc_sva #(
+    parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
+    parameter type next_wr_t = tev_pkg::next_wr_t,
+    parameter type next_rd_req_t = tev_pkg::next_rd_req_t,
+    parameter type next_rd_rsp_t = tev_pkg::next_rd_rsp_t
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                 [Cfg.NumLinks-1:0] page_req,
+    input logic                 [Cfg.NumLinks-1:0] page_grant,
+    input tev_pkg::page_t                          grant_page,
+    input logic                 [Cfg.NumLinks-1:0] next_wr_valid,
+    input next_wr_t                                next_wr       [Cfg.NumLinks],
+    input logic                 [Cfg.NumLinks-1:0] next_wr_ready,
+    input logic                                    next_rd_valid,
+    input next_rd_req_t                            next_rd,
+    input logic                                    next_rd_ready,
+    input logic                                    next_rsp_valid,
+    input next_rd_rsp_t                            next_rsp,
+    input logic                                    free_valid,
+    input tev_pkg::page_t                          free_page,
+    input logic                                    free_ready,
+    input logic                                    fill_done,
+    input tev_pkg::page_count_t                    free_count,
+    input logic                                    pop,
+    input logic                                    push,
+    // free list writes inside the allocator
+    input logic                                    list_write,
+    input tev_pkg::page_t                          list_wdata
+);
+
+  import tev_pkg::*;
+
+  localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned NumPages = Cfg.NumPages;
+  localparam int unsigned ReadLatency = Cfg.NextReadLatency;
+
+  logic        granted;
+  int unsigned owned_count;
+
+  assign granted = page_grant != '0;
+
+
+  // OWNERSHIP SHADOW
+  // owned: granted to a link and not yet freed by the builder. allocated: in the
+  // allocator (free list, its pipeline or the prefetch queue).
+  logic [NumPages-1:0] owned;
+  logic [NumPages-1:0] allocated;
+
+  assign owned_count = $countones(owned);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owned     <= '0;
+      allocated <= '0;
+    end else begin
+      if (push && 32'(free_page) < NumPages) begin
+        owned[free_page] <= 1'b0;
+      end
+      if (granted && 32'(grant_page) < NumPages) begin
+        owned[grant_page]     <= 1'b1;
+        allocated[grant_page] <= 1'b0;
+      end
+      if (list_write && 32'(list_wdata) < NumPages) begin
+        allocated[list_wdata] <= 1'b1;
+      end
+    end
+  end
+
+  // NEXT TABLE SHADOW
+  page_t                   next_model      [   NumPages];
+  logic  [   NumPages-1:0] next_known;
+  logic  [ReadLatency-1:0] read_pipe;
+  logic  [ReadLatency-1:0] read_pipe_known;
+  page_t                   read_pipe_next  [ReadLatency];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_known      <= '0;
+      read_pipe       <= '0;
+      read_pipe_known <= '0;
+    end else begin
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (next_wr_valid[link] && next_wr_ready[link] && 32'(next_wr[link].page) < NumPages) begin
+          next_known[next_wr[link].page] <= 1'b1;
+        end
+      end
+      read_pipe <= {read_pipe[ReadLatency-2:0], next_rd_valid && next_rd_ready};
+      read_pipe_known <= {
+        read_pipe_known[ReadLatency-2:0], 32'(next_rd.page) < NumPages && next_known[next_rd.page]
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      if (next_wr_valid[link] && next_wr_ready[link] && 32'(next_wr[link].page) < NumPages) begin
+        next_model[next_wr[link].page] <= next_wr[link].next;
+      end
+    end
+    if (32'(next_rd.page) < NumPages) begin
+      read_pipe_next[0] <= next_model[next_rd.page];
+    end
+    for (int unsigned stage = 1; stage < ReadLatency; stage++) begin
+      read_pipe_next[stage] <= read_pipe_next[stage-1];
+    end
+  end
+
+  // ASSERTIONS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // GRANTS
+  // One grant at a time, to a requesting link. A page granted to a link is not
+  // granted again until the builder frees it.
+  assert property ((page_grant & (page_grant - 1'b1)) == '0 && (page_grant & ~page_req) == '0)
+  else $error("tev_page_alloc_sva: grants %b for requests %b", page_grant, page_req);
+
+  assert property (granted |-> 32'(grant_page) < NumPages && !owned[grant_page])
+  else
+    $error("tev_page_alloc_sva: page %0d granted while a link or the builder holds it", grant_page);
+
+  // FREES
+  // The builder frees only pages it holds, and no page enters the free list while
+  // the allocator already holds it.
+  assert property (push |-> 32'(free_page) < NumPages && owned[free_page])
+  else $error("tev_page_alloc_sva: page %0d freed while it is free", free_page);
+
+  assert property (list_write |-> 32'(list_wdata) < NumPages && !allocated[list_wdata])
+  else $error("tev_page_alloc_sva: page %0d written to the free list twice", list_wdata);
+
+  assert property ((allocated & owned) == '0)
+  else $error("tev_page_alloc_sva: a page is both free and held");
+
+  // CHAINS
+  for (genvar link = 0; link < NumLinks; link++) begin : g_link
+    next_wr_t chain;
+
+    assign chain = next_wr[link];
+
+    assert property (next_wr_valid[link] && next_wr_ready[link] |->
+                     32'(chain.page) < NumPages && 32'(chain.next) < NumPages &&
+                     owned[chain.page] && owned[chain.next])
+    else
+      $error(
+          "tev_page_alloc_sva: link %0d chains page %0d to %0d, not both held",
+          link,
+          chain.page,
+          chain.next
+      );
+  end
+
+  // A read of a page that no one holds only returns a stale pointer, so only reads
+  // of pages in the free list are flagged.
+  assert property (next_rd_valid && next_rd_ready |->
+                   32'(next_rd.page) < NumPages && !allocated[next_rd.page])
+  else $error("tev_page_alloc_sva: next pointer of page %0d read while it is free", next_rd.page);
+
+  // COUNTS
+  // Pages held outside plus the free count make up every page once the fill is done.
+  assert property (fill_done |-> 32'(free_count) + owned_count == NumPages)
+  else
+    $error(
+        "tev_page_alloc_sva: %0d free and %0d held of %0d pages", free_count, owned_count, NumPages
+    );
+
+  assert property (32'(free_count) + owned_count <= NumPages)
+  else
+    $error(
+        "tev_page_alloc_sva: %0d free and %0d held of %0d pages", free_count, owned_count, NumPages
+    );
+
+  assert property (pop == (granted && fill_done))
+  else $error("tev_page_alloc_sva: pop does not match the grants");
+
+  assert property (push == (free_valid && free_ready))
+  else $error("tev_page_alloc_sva: push does not match the frees");
+
+  // NEXT TABLE
+  // A read returns after exactly NextReadLatency cycles the pointer last written.
+  assert property (next_rsp_valid == read_pipe[ReadLatency-1])
+  else $error("tev_page_alloc_sva: next pointer response not NextReadLatency after its read");
+
+  assert property (next_rsp_valid && read_pipe_known[ReadLatency-1] |->
+                   next_rsp.next == read_pipe_next[ReadLatency-1])
+  else
+    $error(
+        "tev_page_alloc_sva: next pointer %0d read, %0d written",
+        next_rsp.next,
+        read_pipe_next[ReadLatency-1]
+    );
+
+endmodule
+
+bind tev_page_alloc tev_page_alloc_sva #(.Cfg(Cfg)) u_page_alloc_sva (.*);
