@@ -531,8 +531,10 @@ Readout stream
 
 A word is transferred in a cycle where ``rdo_valid`` and ``rdo_ready`` are both high.
 Once ``rdo_valid`` is high, it stays high and ``rdo_word`` stays unchanged until the
-transfer. While ``pause`` is high, no fragment starts: the first word of a fragment
-is not presented, while a fragment already started continues to its last word.
+transfer. ``pause`` is sampled like every input, so it acts from the cycle after
+the clock edge at which it is high. While it acts, no fragment starts: the first
+word of a fragment is not presented, while a fragment already started, or a first
+word already presented, continues to its last word.
 Fragments leave in L1A order, one for every L2-accepted event, and nothing for a
 rejected one.
 

@@ -128,15 +128,19 @@ module tev_rdo #(
   );
 
   // PAUSE
-  // A first word is offered only while pause is low. Once offered it stays, so the
-  // valid/ready rule holds when pause rises in the same cycle.
-  assign rdo_valid = fifo_valid && (!head.first || !pause || offered_q);
+  // Pause is registered so that rdo_valid comes from flops only. A first word is
+  // offered only while the registered pause is low, and once offered it stays.
+  logic pause_q;
+
+  assign rdo_valid = fifo_valid && (!head.first || !pause_q || offered_q);
   assign rdo_word  = head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pause_q   <= 1'b1;
       offered_q <= 1'b0;
     end else begin
+      pause_q   <= pause;
       offered_q <= rdo_valid && !rdo_ready;
     end
   end
@@ -161,7 +165,7 @@ module tev_rdo #(
   assert property (in_fire && !in_word.first |-> open_q)
   else $error("tev_rdo: word outside a fragment");
 
-  assert property (rdo_valid && rdo_word.first && pause |-> offered_q)
+  assert property (rdo_valid && rdo_word.first && pause_q |-> offered_q)
   else $error("tev_rdo: fragment started during pause");
 
   // first and last pair up on the stream
