@@ -27,3 +27,7 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

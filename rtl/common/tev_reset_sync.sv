@@ -18,12 +18,12 @@ module tev_reset_sync (
   assign sync_rst_n = stages[1];
 
   // ASSERTIONS
-  // Checked from the edge after reset is seen: a reset that is already low at time
+  // Both checks start at a sampled clock edge. A reset that is already low at time
   // zero has no falling edge in simulation, so the flops take it at the first clock.
   assert property (@(posedge clk) !async_rst_n |=> !sync_rst_n)
   else $error("tev_reset_sync: reset output released during reset");
 
-  assert property (@(posedge clk) $rose(sync_rst_n) |-> $past(async_rst_n, 2))
+  assert property (@(posedge clk) !sync_rst_n ##1 sync_rst_n |-> $past(async_rst_n, 2))
   else $error("tev_reset_sync: release not delayed by two cycles");
 
 endmodule
