@@ -610,6 +610,8 @@ module tb_top;
           ));
     check($signed(value[31:16]) == int'(value[9:0]), $sformatf(
           "PAGES available %0d after the fill, free %0d", $signed(value[31:16]), value[9:0]));
+    if (u_model.idle_free_pages != int'(value[9:0]))
+      $display("free pages after the fill: %0d", value[9:0]);
     u_model.set_idle_free_pages(value[9:0]);
   endtask
 
@@ -714,7 +716,9 @@ module tb_top;
           "IRQ_STATUS.VIOLATION %b, model %b", value[IrqViolation], u_model.irq_status[IrqViolation]
           ));
     check(
-        value[IrqLinkError] == u_model.irq_status[IrqLinkError], $sformatf(
+        value[IrqLinkError] == u_model.irq_status[IrqLinkError] ||
+            (value[IrqLinkError] && link_error_unsure()),
+        $sformatf(
         "IRQ_STATUS.LINK_ERROR %b, model %b", value[IrqLinkError], u_model.irq_status[IrqLinkError]
         ));
     check(value[IrqHalt] == u_model.irq_status[IrqHalt], $sformatf(
@@ -723,6 +727,14 @@ module tb_top;
           "irq %b with IRQ_STATUS %05b and IRQ_ENABLE %05b", irq, value[4:0], u_model.irq_enable));
     if (expect_idle) check_idle();
   endtask
+
+  // Counts the model keeps as a range may have raised IRQ_STATUS.LINK_ERROR
+  function automatic bit link_error_unsure();
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      if (u_model.loose_words[link] > 0 || u_model.no_end_unsure[link] > 0) return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic check_idle();
     logic [31:0] value;

@@ -1193,33 +1193,62 @@ task automatic test_target_dead_time();
   check_counters();
 endtask
 
-// Readout utilization over back-to-back accepted events without backpressure
+// Readout utilization over back-to-back accepted events without backpressure. A
+// pause at the start fills the buffer. A gap between two fragments counts only when
+// the model had the second event complete before the first fragment ended; other
+// gaps wait for trigger or link data and are left out with their cycles.
+longint publish_cycle[int];
+
+always @(posedge clk) begin
+  if (u_model.exp_published > 0 && !publish_cycle.exists(u_model.exp_published - 1))
+    publish_cycle[u_model.exp_published-1] = cycle;
+end
+
 task automatic test_target_rdo_util();
   traffic_t traffic;
   longint words;
-  longint first_cycle;
-  longint last_cycle;
+  longint cycles;
+  longint excluded;
   real utilization;
-  int first;
-  int last;
+  int pairs;
+  int back_to_back;
   boot();
   start_run();
   daq_always_ready();
   traffic = traffic_default();
   traffic.events = 40;
   traffic.l0_per_bunch = 1.5 * 2.0 / mean_fragment_words(128, 1024);
-  u_sink.reset_statistics();
-  run_traffic(traffic);
+  u_sink.set_pause(1);
+  fork
+    run_traffic(traffic);
+    begin
+      repeat (8000) @(posedge clk);
+      u_sink.set_pause(0);
+    end
+  join
   drain(4_000_000);
-  first = 5;
-  last  = u_sink.fragments_done - 6;
   words = 0;
-  for (int number = first; number <= last; number++) words += u_sink.fragment_words[number];
-  first_cycle = u_sink.fragment_start[first];
-  last_cycle  = u_sink.fragment_end[last];
-  utilization = real'(words) / real'(last_cycle - first_cycle + 1);
-  $display("readout: fragments %0d to %0d, %0d words in %0d cycles", first, last, words,
-           last_cycle - first_cycle + 1);
+  cycles = 0;
+  excluded = 0;
+  pairs = 0;
+  back_to_back = 0;
+  for (int number = 0; number < u_sink.fragments_done; number++) begin
+    words += u_sink.fragment_words[number];
+    cycles += u_sink.fragment_end[number] - u_sink.fragment_start[number] + 1;
+    if (number == 0) continue;
+    pairs++;
+    if (publish_cycle[number] < u_sink.fragment_end[number-1]) begin
+      back_to_back++;
+      cycles += u_sink.fragment_start[number] - u_sink.fragment_end[number-1] - 1;
+    end else begin
+      excluded += u_sink.fragment_start[number] - u_sink.fragment_end[number-1] - 1;
+    end
+  end
+  utilization = real'(words) / real'(cycles);
+  $display(
+      "readout: %0d fragments, %0d of %0d gaps back to back, %0d words in %0d cycles (%0d cycles waiting for events left out)",
+      u_sink.fragments_done, back_to_back, pairs, words, cycles, excluded);
+  check(back_to_back >= pairs / 2, "stimulus: fewer than half of the fragments back to back");
   print_target("rdo_util", 100.0 * utilization, "%", ">=99.00%", utilization >= 0.99);
   check_counters();
 endtask

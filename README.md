@@ -80,7 +80,7 @@ log ring.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.73 % | `make test` (`top_target_rdo_util`) |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.96 % | `make test` (`top_target_rdo_util`) |
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.98 % | `make test` (`top_target_page_eff`) |
 | busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.54 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.51 % | `make test` (`top_target_dead_time`) |
@@ -100,8 +100,8 @@ go negative (k-induction on `tev_busy`; a bounded check of depth 10 on `tev_ctrl
 | --- | --- |
 | Logic area is 70.3 % of the macro area against a target below 40 % (`make synth`). | Flops are 1.03 mm2 (21,030) and the buffers that synthesis inserts are 0.89 mm2. The largest flop users are the link close queues (eight descriptors per link), the line FIFOs and the 96 link counters. ABC's area script gave 78.4 %, and dropping pass-through buffers changed nothing; the RTL has not been reduced yet. |
 | Timing is not closed and `make pnr` has not been run. | A floorplan estimate with wire-load models shows the L0 admission path from `trig_msg` to `busy` at -13.8 ns at the slow corner, before any buffering. The path needs a pipeline stage that keeps busy one cycle after the L0. |
-| `top_link_reset` fails: `IRQ_STATUS.LINK_ERROR` is set after a link reset and the model expects it clear. | Not yet analysed; the specification does not say whether a section closed by a link reset counts as a link error. |
-| `top_link_errors` fails: header word H10 differs from the model (flags `0x10` against `0x00`, length 4 against 20). | Not yet analysed. |
+| `top_link_errors` fails: a header with the expected event counter whose bunch word has bits 15:12 set, or whose bunch counter is `ORBIT_LEN` or more, opens the section with BC_MISMATCH. | The specification makes such a header stray, so the real section that follows is lost as stray words. |
+| The specification does not yet settle: the free-page count at idle (the design reads 488, 512 less 24 spares), whether words discarded after a timeout or a link reset count as stray, whether a rejected section cut by a HEADER counts as no END, whether a data word in the cycle the link deadline is seen is stored, and which L0 is the previous one after a dropped L0. | The top-level model accepts the design's choice or a range there, and its tests avoid the rest. |
 | `top_reset_low_at_start` fails on a unit assertion at the first clock edge. | With `rst_n` low from time zero there is no falling edge in simulation, so the flops keep their random state until the first clock and assertions sample it. |
 | The backlog bound of a line FIFO assumes that the pages in use are spread over the bank residues. Twelve links writing one-line sections into pages of one residue would need more than one write a cycle at one bank. | Found by reasoning; the free list does not enforce a spread. |
 | Four or more events in a row that a link must close without data (outside its mask, or overdue), followed at once by its next header, make that header stray. | Found by reasoning; the link closes such events one per cycle and checks the header before it reaches its event. No test yet. |
@@ -112,6 +112,6 @@ go negative (k-induction on `tev_busy`; a bounded check of depth 10 on `tev_ctrl
 | The unit testbenches of the link receiver, memory units, control path, builder and register file use models written by the unit's own designer. | The top-level reference model is the independent check. |
 | A CI run takes about twenty minutes, against an aim of ten. | The 2,000-event dead-time run alone takes several minutes. |
 
-The three failing tests above are listed in `dv/known_issues.list`, so `dv/run.sh`
+The two failing tests above are listed in `dv/known_issues.list`, so `dv/run.sh`
 reports them as XFAIL and they do not fail CI. A listed test that passes fails the
 run, so the list stays current.
