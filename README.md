@@ -110,7 +110,7 @@ go negative (k-induction on `tev_busy`; a bounded check of depth 10 on `tev_ctrl
 | Run clear, the pattern injector, FSM snapshots and the trigger-message log are not built. | Later work in the plan. |
 | Line and branch coverage is not measured. | The coverage target is not yet part of CI. |
 | The unit testbenches of the link receiver, memory units, control path, builder and register file use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| A CI run takes about twenty minutes, against an aim of ten. | The 2,000-event dead-time run alone takes several minutes. |
+| A CI run took 13 minutes on an 8-core machine, against an aim of ten. | The 2,000-event dead-time run alone takes about four minutes, and every mutant rebuilds its testbench. |
 
 The two failing tests above are listed in `dv/known_issues.list`, so `dv/run.sh`
 reports them as XFAIL and they do not fail CI. A listed test that passes fails the
