@@ -34,7 +34,7 @@ package tev_pkg;
       MemReadLatency: 4,
       NextReadLatency: 3,
       DescReadLatency: 3,
-      OutFifoDepth: 8,
+      OutFifoDepth: 2,
       ReadDataDepth: 8
   };
 
@@ -56,6 +56,7 @@ package tev_pkg;
   localparam int unsigned ClaimWidth = $clog2(PagesPerSecMax + 1);
   localparam int unsigned PageCountWidth = $clog2(TevCfgDefault.NumPages + 1);
   localparam int unsigned TimeWidth = 16;  // bunch-strobe time stamps and windows
+  localparam int unsigned MaxSlots = TevCfgDefault.NumSlots;
 
   // BASIC TYPES
   typedef logic [LinkWordWidth-1:0] link_word_t;
@@ -164,6 +165,18 @@ package tev_pkg;
     bc_cnt_t    bc;
     logic [31:0] stamp;  // run cycle counter
   } viol_rpt_t;
+
+  // One row of the trigger-message log: a message with its violation code
+  // (VIOL_NONE if it had none), or a timeout report with kind 0.
+  localparam int unsigned LogStampWidth = 21;
+
+  typedef struct packed {
+    logic [LogStampWidth-1:0] stamp;  // low bits of the run cycle counter
+    bc_cnt_t                  bc;
+    evt_cnt_t                 evt;
+    logic [2:0]               kind;
+    logic [3:0]               code;   // viol_code_e
+  } trig_log_t;
 
   // Trigger status bits carried in the fragment header
   typedef enum int unsigned {
@@ -346,6 +359,56 @@ package tev_pkg;
   localparam int unsigned NumBusyCauses = 5;
   typedef logic [NumBusyCauses-1:0] busy_causes_t;
 
+  // REGISTER WINDOWS
+  // A window access is one APB transfer forwarded to a RAM-backed unit. The unit
+  // takes the request with valid/ready and answers once with rsp_valid, for a
+  // write as well as for a read. addr is the word address inside the window.
+  localparam int unsigned WinAddrWidth = 12;
+
+  typedef struct packed {
+    logic                    write;
+    logic [WinAddrWidth-1:0] addr;
+    logic [31:0]             wdata;
+  } win_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;    // answered with PSLVERR, a write has no effect
+  } win_rsp_t;
+
+  // PATTERN INJECTOR
+  localparam int unsigned InjLengthWidth = 12;
+  localparam int unsigned InjIdleWidth = 4;
+
+  typedef struct packed {
+    logic [InjLengthWidth-1:0] length;      // payload words per section
+    logic [InjIdleWidth-1:0]   idle;        // IDLE words after every payload word
+    logic                      code_err;    // fault: code error on the first payload word
+    logic                      bad_header;  // fault: header that never matches
+    logic                      drop_end;    // fault: no END pair
+    logic                      self_test;   // play the front end of this link
+  } inj_ctl_t;
+
+  // FSM SNAPSHOT
+  // State of every control FSM, captured by the register file. Each unit drives
+  // its own field; the encodings are listed in the specification.
+  localparam int unsigned FsmWidth = 4;
+
+  typedef logic [FsmWidth-1:0] fsm_state_t;
+  typedef logic [MaxSlots-1:0][2:0] slot_fsm_t;
+
+  typedef struct packed {
+    fsm_state_t                alloc;
+    fsm_state_t                recovery;
+    fsm_state_t                rdo;
+    fsm_state_t                pack;
+    fsm_state_t                lines;
+    fsm_state_t                fetch;
+    slot_fsm_t                 slot;
+    fsm_state_t [MaxLinks-1:0] inject;
+    fsm_state_t [MaxLinks-1:0] link;
+  } tev_fsm_t;
+
   // REGISTER FILE OUTPUTS
   typedef struct packed {
     logic                                 run_en;
@@ -365,13 +428,27 @@ package tev_pkg;
     logic [NumViolCodes-1:0]              halt_mask;
     logic [MaxLinks-1:0][SecLenWidth-1:0] cap;            // payload words
     logic [MaxLinks-1:0][11:0]            bc_offset;      // bunches, below orbit_len
+    inj_ctl_t [MaxLinks-1:0]              inj;            // pattern injector per link
   } tev_ctl_t;
 
+  // Recovery requests, one-cycle pulses from the register file. The register file
+  // forwards a request only while no other one runs.
   typedef struct packed {
+    logic       run_clear;
     logic       halt_clear;
     logic       builder_reset;
     link_mask_t link_reset;
   } tev_cmd_t;
+
+  // Recovery controller to register file
+  typedef struct packed {
+    logic busy;                // a request is running
+    logic run_clear_active;
+    logic builder_reset_done;  // one-cycle pulses
+    logic link_reset_done;
+    logic run_clear_done;
+    logic counter_clear;       // run clear clears every counter
+  } tev_rcv_t;
 
   // STATUS AND EVENTS INTO THE REGISTER FILE
   typedef struct packed {
