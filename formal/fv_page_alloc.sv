@@ -6,7 +6,12 @@ module fv_page_alloc
     localparam tev_cfg_t Cfg = FvCfgPageAlloc,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumPages = Cfg.NumPages,
-    localparam int unsigned IndexWidth = $clog2(Cfg.NumPages)
+    localparam int unsigned IndexWidth = $clog2(Cfg.NumPages),
+    localparam int unsigned NumRegions = Cfg.NumBanks,
+    localparam int unsigned RegionPages = Cfg.NumPages / Cfg.NumBanks,
+    localparam int unsigned RegionWidth = $clog2(Cfg.NumBanks),
+    localparam int unsigned EntryWidth = $clog2(Cfg.NumPages / Cfg.NumBanks),
+    localparam int unsigned RegionCountWidth = $clog2(Cfg.NumPages / Cfg.NumBanks + 1)
 ) (
     input logic                        clk,
     input logic                        rst_n,
@@ -33,6 +38,9 @@ module fv_page_alloc
   typedef logic [SpareWidth-1:0] spare_count_t;
   typedef logic [PrefetchWidth-1:0] prefetch_ptr_t;
   typedef logic [PlaceWidth-1:0] place_count_t;
+  typedef logic [RegionWidth-1:0] region_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [RegionCountWidth-1:0] region_count_t;
 
   // UNIT
   logic          [     NumLinks-1:0] page_req;
@@ -47,15 +55,19 @@ module fv_page_alloc
   page_count_t                       free_count;
   logic                              pop;
   logic                              push;
+  fsm_state_t                        fsm;
   logic                              list_write;
   page_t                             list_wdata;
 
   // internal state for the inductive invariants
   logic                              active;
   logic                              fill_complete;
-  index_t                            list_head;
-  index_t                            list_tail;
-  page_count_t                       list_count;
+  page_t                             fill_page;
+  entry_t        [   NumRegions-1:0] region_head;
+  region_count_t [   NumRegions-1:0] region_count;
+  logic                              list_issue;
+  logic          [   NumRegions-1:0] region_pick;
+  logic          [   NumRegions-1:0] region_priority;
   logic                              list_pin_we;
   index_t                            list_pin_waddr;
   page_t                             list_pin_wdata;
@@ -99,13 +111,17 @@ module fv_page_alloc
       .free_count        (free_count),
       .pop               (pop),
       .push              (push),
+      .fsm               (fsm),
       .list_write        (list_write),
       .list_wdata        (list_wdata),
       .active            (active),
       .fill_complete     (fill_complete),
-      .list_head         (list_head),
-      .list_tail         (list_tail),
-      .list_count        (list_count),
+      .fill_page         (fill_page),
+      .region_head       (region_head),
+      .region_count      (region_count),
+      .list_issue        (list_issue),
+      .region_pick       (region_pick),
+      .region_priority   (region_priority),
       .list_pin_we       (list_pin_we),
       .list_pin_waddr    (list_pin_waddr),
       .list_pin_wdata    (list_pin_wdata),
@@ -294,6 +310,9 @@ module fv_page_alloc
   // No page enters the free list while the allocator already holds it, or while a
   // link or the builder holds it.
   assert property (@(posedge clk) !rst_n || !list_write || list_wdata < NumPages);
+
+  // FILL STATE
+  assert property (@(posedge clk) !rst_n || fsm == (fill_done ? 4'd2 : fill_complete ? 4'd1 : 4'd0));
   assert property (@(posedge clk) !rst_n || !list_write || !allocated[write_index]);
   assert property (@(posedge clk) !rst_n || !list_write || !owned[write_index] || push);
   assert property (@(posedge clk) !rst_n || (allocated & owned) == '0);
@@ -310,18 +329,49 @@ module fv_page_alloc
   assert property (@(posedge clk) !rst_n || !next_rsp_valid || !read_pipe_known[ReadLatency-1] ||
       next_rsp.next == read_pipe_next[ReadLatency-1]);
 
+  // RESIDUE ROTATION
+  // While every region holds pages, each free-list read takes the region after the
+  // one read last, so consecutive grants cycle through the residues.
+  logic [NumRegions-1:0] region_ready;
+  logic [NumRegions-1:0] last_pick;
+  logic                  picked;
+
+  always_comb begin
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      region_ready[region] = region_count[region] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked    <= 1'b0;
+      last_pick <= '0;
+    end else if (list_issue) begin
+      picked    <= 1'b1;
+      last_pick <= region_pick;
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || !list_issue || (region_pick & region_ready) != '0);
+  assert property (@(posedge clk) !rst_n || !(list_issue && picked && region_ready == '1) ||
+      region_pick == {last_pick[NumRegions-2:0], last_pick[NumRegions-1]});
+
   // INDUCTIVE INVARIANTS
-  // Where each page sits inside the allocator: the free list between head and tail
-  // (a write still in the pin flops counts as done), the read in the pin flops, the
-  // read data register, the prefetch queue, or not yet written by the fill. With
-  // the owned pages every page is in exactly one place. These statements name the
-  // unit's internal state; they make the properties above provable by induction.
-  page_t [    NumPages-1:0] list_view;
-  page_t [    NumPages-1:0] next_view;
-  logic  [    NumPages-1:0] page_placed_once;
-  logic  [    NumPages-1:0] page_inside;
-  logic                     places_in_range;
-  logic  [InitialWidth-1:0] spare_total;
+  // Where each page sits inside the allocator: its residue region of the free list
+  // between head and head + count (a write still in the pin flops counts as done),
+  // the read in the pin flops, the read data register, the prefetch queue, or not
+  // yet written by the fill. With the owned pages every page is in exactly one
+  // place. These statements name the unit's internal state; they make the
+  // properties above provable by induction.
+  page_t       [    NumPages-1:0] list_view;
+  page_t       [    NumPages-1:0] next_view;
+  logic        [    NumPages-1:0] page_placed_once;
+  logic        [    NumPages-1:0] page_inside;
+  logic                           places_in_range;
+  logic        [InitialWidth-1:0] spare_total;
+  page_count_t                    region_total;
+  region_t                        write_region;
+  region_t                        read_region;
 
   always_comb begin
     for (int unsigned entry = 0; entry < NumPages; entry++) begin
@@ -332,11 +382,24 @@ module fv_page_alloc
     end
   end
 
+  // Entry offset of region r, as a list address
+  function automatic index_t region_entry(int unsigned region, entry_t head, int unsigned offset);
+    return {region_t'(region), entry_t'(head + entry_t'(offset))};
+  endfunction
+
   always_comb begin
     places_in_range = 1'b1;
-    for (int unsigned offset = 0; offset < NumPages; offset++) begin
-      if (offset < list_count && list_view[list_head+index_t'(offset)] >= NumPages) begin
-        places_in_range = 1'b0;
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      for (int unsigned offset = 0; offset < RegionPages; offset++) begin
+        if (offset < region_count[region]) begin
+          if (list_view[region_entry(
+                  region, region_head[region], offset
+              )] >= NumPages || region_t'(list_view[region_entry(
+                  region, region_head[region], offset
+              )]) != region_t'(region)) begin
+            places_in_range = 1'b0;
+          end
+        end
       end
     end
     for (int unsigned offset = 0; offset < PrefetchDepth; offset++) begin
@@ -357,9 +420,13 @@ module fv_page_alloc
     for (int unsigned page = 0; page < NumPages; page++) begin
       place_count_t places;
       places = '0;
-      for (int unsigned offset = 0; offset < NumPages; offset++) begin
-        if (offset < list_count && list_view[list_head+index_t'(offset)] == page_t'(page)) begin
-          places = places + 1'b1;
+      for (int unsigned region = 0; region < NumRegions; region++) begin
+        for (int unsigned offset = 0; offset < RegionPages; offset++) begin
+          if (offset < region_count[region] && list_view[region_entry(
+                  region, region_head[region], offset
+              )] == page_t'(page)) begin
+            places = places + 1'b1;
+          end
         end
       end
       for (int unsigned offset = 0; offset < PrefetchDepth; offset++) begin
@@ -377,7 +444,7 @@ module fv_page_alloc
       end
       page_inside[page] = places != '0;
       places = places + place_count_t'(owned[page]) +
-          place_count_t'(!fill_complete && page_t'(page) >= page_t'(list_tail));
+          place_count_t'(!fill_complete && page_t'(page) >= fill_page);
       page_placed_once[page] = places == place_count_t'(1);
     end
   end
@@ -387,30 +454,50 @@ module fv_page_alloc
     for (int unsigned link = 0; link < NumLinks; link++) begin
       spare_total = spare_total + InitialWidth'(spares[link]);
     end
+    region_total = '0;
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      region_total = region_total + page_count_t'(region_count[region]);
+    end
   end
+
+  assign write_region = region_t'(list_pin_wdata);
+  assign read_region  = region_t'(list_pin_raddr >> EntryWidth);
 
   assert property (@(posedge clk) !rst_n || page_placed_once == '1);
   assert property (@(posedge clk) !rst_n || allocated == page_inside);
   assert property (@(posedge clk) !rst_n || fill_done || owned_count == page_count_t'(initial_count));
   assert property (@(posedge clk) !rst_n || places_in_range);
-  assert property (@(posedge clk) !rst_n || list_count <= NumPages);
-  assert property (@(posedge clk) !rst_n || list_tail == list_head + index_t'(list_count));
   assert property (@(posedge clk) !rst_n ||
-      free_count == list_count + page_count_t'(list_pin_re) + page_count_t'(list_dout_valid) +
+      free_count == region_total + page_count_t'(list_pin_re) + page_count_t'(list_dout_valid) +
       page_count_t'(prefetch_count));
   assert property (@(posedge clk) !rst_n ||
       32'(prefetch_count) + 32'(list_pin_re) + 32'(list_dout_valid) <= PrefetchDepth);
   assert property (@(posedge clk) !rst_n ||
       prefetch_write_ptr == prefetch_read_ptr + prefetch_ptr_t'(prefetch_count));
-  assert property (@(posedge clk) !rst_n || !list_pin_we || list_pin_waddr == list_tail - 1'b1);
-  assert property (@(posedge clk) !rst_n || !list_pin_re || list_pin_raddr == list_head - 1'b1);
-  assert property (@(posedge clk) !rst_n || fill_complete || list_pin_we == (list_tail != '0));
-  assert property (@(posedge clk) !rst_n || active || (list_tail == '0 && list_count == '0 &&
+  assert property (@(posedge clk) !rst_n || !list_pin_we || (list_pin_wdata < NumPages &&
+      list_pin_waddr == region_entry(
+      write_region, region_head[write_region], 32'(region_count[write_region]) - 1
+  )));
+  assert property (@(posedge clk) !rst_n || !list_pin_re ||
+      entry_t'(list_pin_raddr) == region_head[read_region] - 1'b1);
+  assert property (@(posedge clk) !rst_n || fill_complete || fill_page <= NumPages);
+  assert property (@(posedge clk) !rst_n || fill_complete || list_pin_we == (fill_page != '0));
+  assert property (@(posedge clk) !rst_n || active || (fill_page == '0 && region_total == '0 &&
       !fill_complete && !list_pin_re && !list_dout_valid && prefetch_count == '0 &&
       initial_count == '0 && !fill_done && !next_pin_read && !next_macro_read));
   assert property (@(posedge clk) !rst_n || !fill_done || (fill_complete &&
       initial_count == InitialGrants));
   assert property (@(posedge clk) !rst_n || fill_done || initial_count == spare_total);
+
+  assert property (@(posedge clk) !rst_n || picked || region_priority == '1);
+  assert property (@(posedge clk) !rst_n || !picked ||
+      (last_pick != '0 && (last_pick & (last_pick - 1'b1)) == '0 &&
+       region_priority == ~(last_pick | (last_pick - 1'b1))));
+
+  for (genvar region = 0; region < NumRegions; region++) begin : g_region_invariant
+    assert property (@(posedge clk) !rst_n || region_count[region] <= RegionPages);
+    assert property (@(posedge clk) !rst_n || active || region_count[region] == '0);
+  end
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_spare_invariant
     assert property (@(posedge clk) !rst_n || spares[link] <= Cfg.SparePages);
@@ -435,6 +522,7 @@ module fv_page_alloc
   // REACHABILITY
   cover property (@(posedge clk) rst_n && fill_done && push && pop);
   cover property (@(posedge clk) rst_n && fill_done && free_count == '0);
+  cover property (@(posedge clk) rst_n && list_issue && picked && region_ready == '1);
   cover property (@(posedge clk) rst_n && next_rsp_valid && read_pipe_known[ReadLatency-1]);
 
 endmodule

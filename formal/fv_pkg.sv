@@ -4,10 +4,11 @@ package fv_pkg;
   import tev_pkg::*;
 
   // PAGE ALLOCATOR
-  // Eight pages are the smallest list that still wraps while four are spares.
+  // Eight pages are the smallest list that still wraps while four are spares. Two
+  // banks give two free-list regions of four pages each.
   localparam tev_cfg_t FvCfgPageAlloc = '{
       NumLinks: 2,
-      NumBanks: 8,
+      NumBanks: 2,
       BankRows: 2048,
       PageLines: 4,
       NumPages: 8,

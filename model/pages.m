@@ -8,14 +8,22 @@
 --   available pages (free count minus outstanding claims) cover one section
 --   claim, and the claim is taken when the section opens.
 -- * The fill of the free list after reset. The model starts with every page
---   in the free list and the links asking for their spares.
+--   in the ring of its residue and the links asking for their spares. A
+--   run clear returns to that state in one step, because in the design it is
+--   a reset of every unit that holds a page.
 -- * Next-table read latency. A read returns at the next clock edge (three
 --   cycles in the design), which is enough because one read per engine is
 --   ever in flight.
--- * Partial resets, the run clear and zero-length sections.
+-- * Link and builder resets and zero-length sections.
+-- * Bank timing. A page's residue only selects its free-list ring.
+-- * Ring pointers. Each ring is a queue with its oldest entry first; the
+--   head and count arithmetic of the rings is covered by the formal proof.
 --
 -- Decided here:
--- * Free list pops use the registered count, so a push is visible to pops
+-- * The free list holds one ring per residue (page mod NumRegions), each
+--   RegionPages long, and a page is pushed into the ring of its residue.
+--   Pops rotate over the rings that hold pages.
+-- * Free list pops use the registered counts, so a push is visible to pops
 --   from the next cycle on and a pop never reads the entry being written.
 -- * A pop is issued while prefetch entries plus the read in flight are below
 --   PrefetchDepth. Read data enters the prefetch queue and is granted at the
@@ -43,6 +51,8 @@
 
 const
   NumPages: 8;
+  NumRegions: 2;
+  RegionPages: NumPages / NumRegions;
   NumLinks: 2;
   SparePages: 2;
   SectionPages: 2;   -- claim of one section, in pages
@@ -53,8 +63,9 @@ type
   Page: scalarset(NumPages);
   LinkId: 0..NumLinks - 1;
   Requester: 0..NumLinks;  -- next-table port: links, then the builder
-  FreeIndex: 0..NumPages - 1;
-  FreeCount: 0..NumPages;
+  Region: 0..NumRegions - 1;
+  RegionIndex: 0..RegionPages - 1;
+  RegionCount: 0..RegionPages;
   PrefetchIndex: 0..PrefetchDepth - 1;
   SpareIndex: 0..SparePages - 1;
   ChainLen: 0..SectionPages;
@@ -90,11 +101,13 @@ type
   end;
 
 var
-  -- free list FIFO (1R1W RAM) and pop path
-  free_ram: array [FreeIndex] of Page;
-  free_rd: FreeIndex;
-  free_wr: FreeIndex;
-  free_count: FreeCount;
+  -- residue of each page, fixed; part of the state so that page symmetry holds
+  residue: array [Page] of Region;
+
+  -- free list rings (1R1W RAM), oldest entry first, and pop path
+  free_ram: array [Region] of array [RegionIndex] of Page;
+  free_count: array [Region] of RegionCount;
+  region_last: Region;   -- ring of the last pop
   read_valid: boolean;   -- free list read in flight
   read_page: Page;
   prefetch: array [PrefetchIndex] of Page;
@@ -116,9 +129,19 @@ var
 
 -- COUNTS
 
+function ListPages(): 0..NumPages;
+var n: 0..NumPages;
+begin
+  n := 0;
+  for r: Region do
+    n := n + free_count[r];
+  end;
+  return n;
+end;
+
 function FreePages(): 0..NumPages;
 begin
-  return free_count + prefetch_count + (read_valid ? 1 : 0);
+  return ListPages() + prefetch_count + (read_valid ? 1 : 0);
 end;
 
 function Available(): -MaxOutstanding..NumPages;
@@ -156,14 +179,24 @@ function InFreeList(p: Page): 0..NumPages;
 var n: 0..NumPages;
 begin
   n := 0;
-  for i: FreeIndex do
-    if (i + NumPages - free_rd) % NumPages < free_count then
-      if free_ram[i] = p then
-        n := n + 1;
+  for r: Region do
+    for i: RegionIndex do
+      if i < free_count[r] then
+        if free_ram[r][i] = p then
+          n := n + 1;
+        end;
       end;
     end;
   end;
   return n;
+end;
+
+-- Pages in a ring that is not the ring of their residue
+function Misplaced(): boolean;
+begin
+  return exists r: Region do exists i: RegionIndex do
+           i < free_count[r] & residue[free_ram[r][i]] != r
+         endexists endexists;
 end;
 
 -- Times p occurs on a chain of len pages from start. The chain write still
@@ -301,21 +334,22 @@ begin
 end;
 
 -- RESET
+-- A run clear is a reset of every unit that holds a page: the prefetch queue,
+-- the spares, open and stored chains and the builder are dropped, and the
+-- free list is filled again with every page.
 
-startstate "reset"
-var i: FreeIndex;
+procedure ResetAll();
 begin
-  i := 0;
+  undefine free_ram;
+  for r: Region do
+    free_count[r] := 0;
+  end;
   for p: Page do
-    free_ram[i] := p;
-    if i < NumPages - 1 then
-      i := i + 1;
-    end;
+    free_ram[residue[p]][free_count[residue[p]]] := p;
+    free_count[residue[p]] := free_count[residue[p]] + 1;
     undefine next[p];
   end;
-  free_rd := 0;
-  free_wr := 0;
-  free_count := NumPages;
+  region_last := NumRegions - 1;
   read_valid := false;
   undefine read_page;
   undefine prefetch;
@@ -341,6 +375,17 @@ begin
   quiet := false;
 end;
 
+startstate "reset"
+var n: 0..NumPages;
+begin
+  n := 0;
+  for p: Page do
+    residue[p] := n % NumRegions;
+    n := n + 1;
+  end;
+  ResetAll();
+end;
+
 -- CLOCK
 -- Every decision below reads the state as registered at the start of the
 -- cycle. Updates take effect at the clock edge, at the end of the rule.
@@ -357,7 +402,10 @@ var push_valid: boolean;
 var push_page: Page;
 var push_fetch: boolean;
 var pop_valid: boolean;
+var pop_region: Region;
 var pop_page: Page;
+var push_region: Region;
+var r: Region;
 var spares_taken: array [LinkId] of boolean;
 var cand: LinkId;
 var req: Requester;
@@ -405,11 +453,19 @@ begin
     push_page := walk.cur;
   end;
 
-  -- pop: registered count, credit for the read in flight
-  pop_valid := free_count > 0
-               & prefetch_count + (read_valid ? 1 : 0) < PrefetchDepth;
+  -- pop: registered counts, credit for the read in flight, rings in rotation
+  pop_valid := false;
+  if prefetch_count + (read_valid ? 1 : 0) < PrefetchDepth then
+    for k: 1..NumRegions do
+      r := (region_last + k) % NumRegions;
+      if !pop_valid & free_count[r] > 0 then
+        pop_valid := true;
+        pop_region := r;
+      end;
+    end;
+  end;
   if pop_valid then
-    pop_page := free_ram[free_rd];
+    pop_page := free_ram[pop_region][0];
   end;
 
   -- links: consume spares, cross, close
@@ -473,9 +529,8 @@ begin
 
   -- push at the edge
   if push_valid then
-    assert free_count < NumPages "free list overflow";
-    free_ram[free_wr] := push_page;
-    free_wr := (free_wr + 1) % NumPages;
+    push_region := residue[push_page];
+    assert free_count[push_region] < RegionPages "free list region overflow";
     undefine next[push_page];
     if push_fetch then
       StepEngine(fetch);
@@ -525,16 +580,24 @@ begin
 
   -- free list read and count
   if pop_valid then
-    assert !push_valid | free_wr != free_rd | free_count = 0 "push onto the entry being popped";
-    undefine free_ram[free_rd];
-    free_rd := (free_rd + 1) % NumPages;
+    for i: RegionIndex do
+      if i + 1 < free_count[pop_region] then
+        free_ram[pop_region][i] := free_ram[pop_region][i + 1];
+      end;
+    end;
+    free_count[pop_region] := free_count[pop_region] - 1;
+    undefine free_ram[pop_region][free_count[pop_region]];
+    region_last := pop_region;
     read_valid := true;
     read_page := pop_page;
   else
     read_valid := false;
     undefine read_page;
   end;
-  free_count := free_count - (pop_valid ? 1 : 0) + (push_valid ? 1 : 0);
+  if push_valid then
+    free_ram[push_region][free_count[push_region]] := push_page;
+    free_count[push_region] := free_count[push_region] + 1;
+  end;
 
   if !fill_done then
     fill_done := forall l: LinkId do links[l].spare_count = SparePages endforall;
@@ -587,6 +650,11 @@ begin
   fetch.lines_done := true;
 end;
 
+rule "run clear" true ==>
+begin
+  ResetAll();
+end;
+
 rule "environment stops" !quiet ==>
 begin
   quiet := true;
@@ -617,8 +685,11 @@ invariant "page reserve never negative"
 invariant "pool covers every refill owed"
   fill_done -> FreePages() >= RefillsOwed();
 
+invariant "every free-list page sits in the ring of its residue"
+  !Misplaced();
+
 invariant "free list count in range"
-  free_count + prefetch_count + (read_valid ? 1 : 0) <= NumPages
+  ListPages() + prefetch_count + (read_valid ? 1 : 0) <= NumPages
   & prefetch_count + (read_valid ? 1 : 0) <= PrefetchDepth;
 
 invariant "engine next is the table entry"
@@ -647,7 +718,7 @@ cover "close waits for its chain write"
   exists l: LinkId do links[l].want = WANT_CLOSE & links[l].wr_valid endexists;
 
 cover "push and pop in one cycle"
-  free_count > 0 & prefetch_count + (read_valid ? 1 : 0) < PrefetchDepth
+  ListPages() > 0 & prefetch_count + (read_valid ? 1 : 0) < PrefetchDepth
   & (ReadyToFree(fetch, true) | ReadyToFree(walk, false));
 
 cover "no free page"

@@ -93,10 +93,11 @@ module tev_desc_store #(
 
   // CLOSE ARBITERS
   // Link l writes macro l mod 3 at row slot * LinksPerMacro + l / 3.
-  logic  [    NumMacros-1:0] macro_close;
-  addr_t                     close_addr  [NumMacros];
-  logic  [ DescRowWidth-1:0] close_data  [NumMacros];
-  logic  [LinksPerMacro-1:0] close_pick  [NumMacros];
+  logic   [    NumMacros-1:0] macro_close;
+  addr_t                      close_addr  [NumMacros];
+  logic   [ DescRowWidth-1:0] close_data  [NumMacros];
+  claim_t                     close_claim [NumMacros];
+  logic   [LinksPerMacro-1:0] close_pick  [NumMacros];
 
   for (genvar macro = 0; macro < NumMacros; macro++) begin : g_close_arb
     logic [LinksPerMacro-1:0] macro_req;
@@ -121,13 +122,15 @@ module tev_desc_store #(
     assign macro_close[macro] = active && !trig_wr_valid && !read_take && macro_req != '0;
 
     always_comb begin
-      close_addr[macro] = '0;
-      close_data[macro] = '0;
+      close_addr[macro]  = '0;
+      close_data[macro]  = '0;
+      close_claim[macro] = '0;
       for (int unsigned index = 0; index < LinksPerMacro; index++) begin
         if (index * NumMacros + macro < NumLinks && close_pick[macro][index]) begin
           close_addr[macro] = close_addr[macro] |
               addr_t'((32'(close[index*NumMacros+macro].slot) << SlotRowsWidth) + index);
           close_data[macro] = close_data[macro] | pack_sec_desc(close[index*NumMacros+macro].desc);
+          close_claim[macro] = close_claim[macro] | close[index*NumMacros+macro].claim_return;
         end
       end
     end
@@ -219,25 +222,34 @@ module tev_desc_store #(
 
   // DONE
   // Reported the cycle after the close is taken. The write reaches the macro in
-  // that cycle, ahead of any read transferred from then on.
-  logic [NumLinks-1:0] close_taken;
-
-  assign close_taken = close_valid & close_ready;
+  // that cycle, ahead of any read transferred from then on. The slot and the link
+  // of a done are read back from the close address in the pin flops, so only the
+  // claim return is held per macro.
+  logic   [NumMacros-1:0] pin_close;
+  claim_t                 done_claim[NumMacros];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_valid <= '0;
+      pin_close <= '0;
     end else begin
-      done_valid <= close_taken;
+      pin_close <= macro_close;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (close_taken[link]) begin
-        done[link].slot         <= close[link].slot;
-        done[link].claim_return <= close[link].claim_return;
+    for (int unsigned macro = 0; macro < NumMacros; macro++) begin
+      if (macro_close[macro]) begin
+        done_claim[macro] <= close_claim[macro];
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      done_valid[link] = pin_close[link%NumMacros] &&
+          32'(pin_addr[link%NumMacros][SlotRowsWidth-1:0]) == link / NumMacros;
+      done[link].slot = slot_t'(pin_addr[link%NumMacros] >> SlotRowsWidth);
+      done[link].claim_return = done_claim[link%NumMacros];
     end
   end
 

@@ -217,15 +217,15 @@ module tev_mem_arb #(
   end
 
   // READ RETURN
-  // DOUT is captured next to each bank, then one bank is selected into the output
-  // register: pins, DOUT, capture and output give the four cycles.
-  line_data_t dout_capture     [NumBanks];
+  // DOUT of the read bank passes the bank-select mux straight into one capture
+  // register, which the slow-corner clock to DOUT leaves room for. Pins, DOUT,
+  // capture and output give the four cycles.
+  line_data_t read_capture;
   logic       pin_read_valid;
   logic       macro_read_valid;
   logic       capture_valid;
   bank_t      pin_read_bank;
   bank_t      macro_read_bank;
-  bank_t      capture_bank;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,10 +244,11 @@ module tev_mem_arb #(
   always_ff @(posedge clk) begin
     pin_read_bank   <= read_bank;
     macro_read_bank <= pin_read_bank;
-    capture_bank    <= macro_read_bank;
-    dout_capture    <= bank_dout;
+    if (macro_read_valid) begin
+      read_capture <= bank_dout[macro_read_bank];
+    end
     if (capture_valid) begin
-      rd_rsp.data <= dout_capture[capture_bank];
+      rd_rsp.data <= read_capture;
     end
   end
 

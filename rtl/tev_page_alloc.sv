@@ -1,4 +1,4 @@
-// Page allocator: next-pointer table, free-page FIFO and spare page grants.
+// Page allocator: next-pointer table, free list in residue rings and spare page grants.
 module tev_page_alloc #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type next_wr_t = tev_pkg::next_wr_t,
@@ -24,7 +24,8 @@ module tev_page_alloc #(
     output logic                                    fill_done,
     output tev_pkg::page_count_t                    free_count,
     output logic                                    pop,
-    output logic                                    push
+    output logic                                    push,
+    output tev_pkg::fsm_state_t                     fsm
 );
 
   import tev_pkg::*;
@@ -32,8 +33,12 @@ module tev_page_alloc #(
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned NumPages = Cfg.NumPages;
   localparam int unsigned ListPtrWidth = $clog2(Cfg.NumPages);
-  localparam int unsigned ListCountWidth = $clog2(Cfg.NumPages + 1);
-  localparam logic [ListPtrWidth-1:0] ListLast = ListPtrWidth'(Cfg.NumPages - 1);
+  localparam int unsigned NumRegions = Cfg.NumBanks;
+  localparam int unsigned RegionWidth = $clog2(Cfg.NumBanks);
+  localparam int unsigned RegionPages = Cfg.NumPages / Cfg.NumBanks;
+  localparam int unsigned EntryWidth = $clog2(RegionPages);
+  localparam int unsigned RegionCountWidth = $clog2(RegionPages + 1);
+  localparam page_t PageLast = page_t'(Cfg.NumPages - 1);
   localparam int unsigned InitialGrants = Cfg.NumLinks * Cfg.SparePages;
   localparam int unsigned InitialWidth = $clog2(InitialGrants + 1);
 
@@ -43,8 +48,14 @@ module tev_page_alloc #(
   localparam int unsigned PrefetchLevelWidth = $clog2(PrefetchDepth + 1);
 
   typedef logic [ListPtrWidth-1:0] list_ptr_t;
-  typedef logic [ListCountWidth-1:0] list_count_t;
+  typedef logic [RegionWidth-1:0] region_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [RegionCountWidth-1:0] region_count_t;
 
+  if (RegionPages < 2 || Cfg.NumPages != (1 << ListPtrWidth) ||
+      Cfg.NumPages != RegionPages * Cfg.NumBanks) begin : g_region_check
+    $error("tev_page_alloc: pages must split into residue regions of two or more");
+  end
   if (Cfg.NextReadLatency != 3) begin : g_latency_check
     $error("tev_page_alloc: the next-table pipeline gives a read latency of 3");
   end
@@ -146,43 +157,95 @@ module tev_page_alloc #(
 
   // FILL
   // After reset every page is written into the free list, one a cycle, while the
-  // links already take their first spares from its head.
+  // links already take their first spares from it.
   logic fill_complete;
   logic fill_write;
+  page_t fill_page;
   logic [InitialWidth-1:0] initial_count;
   logic initial_done;
 
   assign fill_write = active && !fill_complete;
 
-  // FREE LIST WRITE
-  // Writes are decided here and reach the macro through the pin flops one cycle
-  // later. The list count rises with the decision, so a read of that entry is
-  // issued at the earliest one cycle later and reaches the macro after the write.
-  list_ptr_t   list_tail;
-  list_ptr_t   list_head;
-  list_count_t list_count;
-  logic        list_write;
-  page_t       list_wdata;
-  logic        list_pin_we;
-  list_ptr_t   list_pin_waddr;
-  page_t       list_pin_wdata;
-
-  assign free_ready = active && fill_complete;
-  assign push       = free_valid && free_ready;
-  assign list_write = fill_write || push;
-  assign list_wdata = fill_complete ? free_page : page_t'(list_tail);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_complete <= 1'b0;
-      list_tail     <= '0;
-    end else if (list_write) begin
-      list_tail <= (list_tail == ListLast) ? '0 : list_tail + 1'b1;
-      if (list_tail == ListLast) begin
+      fill_page     <= '0;
+    end else if (fill_write) begin
+      fill_page <= fill_page + 1'b1;
+      if (fill_page == PageLast) begin
         fill_complete <= 1'b1;
       end
     end
   end
+
+  // FREE LIST REGIONS
+  // The list macro holds one ring of RegionPages entries for each residue (page mod
+  // NumRegions). Each residue has exactly RegionPages pages, so no ring overflows.
+  region_t                        write_region;
+  entry_t                         write_entry;
+  logic                           list_write;
+  page_t                          list_wdata;
+  logic                           list_issue;
+  region_t                        issue_region;
+  entry_t                         issue_entry;
+  logic          [NumRegions-1:0] region_ready;
+  logic          [NumRegions-1:0] region_pick;
+  entry_t                         region_head  [NumRegions];
+  region_count_t                  region_count [NumRegions];
+
+  assign free_ready   = active && fill_complete;
+  assign push         = free_valid && free_ready;
+  assign list_write   = fill_write || push;
+  assign list_wdata   = fill_complete ? free_page : fill_page;
+  assign write_region = region_t'(list_wdata);
+
+  always_comb begin
+    write_entry  = '0;
+    issue_region = '0;
+    issue_entry  = '0;
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      region_ready[region] = region_count[region] != '0;
+      if (write_region == region_t'(region)) begin
+        write_entry = region_head[region] + entry_t'(region_count[region]);
+      end
+      if (region_pick[region]) begin
+        issue_region = region_t'(region);
+        issue_entry  = region_head[region];
+      end
+    end
+  end
+
+  for (genvar region = 0; region < NumRegions; region++) begin : g_region
+    logic region_write;
+    logic region_issue;
+
+    assign region_write = list_write && write_region == region_t'(region);
+    assign region_issue = list_issue && region_pick[region];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        region_head[region]  <= '0;
+        region_count[region] <= '0;
+      end else begin
+        if (region_issue) begin
+          region_head[region] <= region_head[region] + 1'b1;
+        end
+        if (region_write && !region_issue) begin
+          region_count[region] <= region_count[region] + 1'b1;
+        end else if (region_issue && !region_write) begin
+          region_count[region] <= region_count[region] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // FREE LIST WRITE
+  // Writes are decided here and reach the macro through the pin flops one cycle
+  // later. The region count rises with the decision, so a read of that entry is
+  // issued at the earliest one cycle later and reaches the macro after the write.
+  logic      list_pin_we;
+  list_ptr_t list_pin_waddr;
+  page_t     list_pin_wdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,12 +256,13 @@ module tev_page_alloc #(
   end
 
   always_ff @(posedge clk) begin
-    list_pin_waddr <= list_tail;
+    list_pin_waddr <= {write_region, write_entry};
     list_pin_wdata <= list_wdata;
   end
 
   // FREE LIST READ
-  logic                               list_issue;
+  // Reads rotate over the regions that hold pages, so consecutive grants come from
+  // different residues whenever more than one residue is free.
   logic                               list_pin_re;
   list_ptr_t                          list_pin_raddr;
   page_t                              list_dout;
@@ -208,30 +272,30 @@ module tev_page_alloc #(
 
   assign prefetch_claimed = prefetch_level + PrefetchLevelWidth'(list_pin_re) +
       PrefetchLevelWidth'(list_dout_valid);
-  assign list_issue = list_count != '0 && prefetch_claimed < PrefetchLevelWidth'(PrefetchDepth);
+  assign list_issue = region_ready != '0 && prefetch_claimed < PrefetchLevelWidth'(PrefetchDepth);
+
+  tev_rr_arb #(
+      .N(NumRegions)
+  ) u_region_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (region_ready),
+      .advance(list_issue),
+      .grant  (region_pick)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_head       <= '0;
-      list_count      <= '0;
       list_pin_re     <= 1'b0;
       list_dout_valid <= 1'b0;
     end else begin
-      if (list_issue) begin
-        list_head <= (list_head == ListLast) ? '0 : list_head + 1'b1;
-      end
-      if (list_write && !list_issue) begin
-        list_count <= list_count + 1'b1;
-      end else if (list_issue && !list_write) begin
-        list_count <= list_count - 1'b1;
-      end
       list_pin_re     <= list_issue;
       list_dout_valid <= list_pin_re;
     end
   end
 
   always_ff @(posedge clk) begin
-    list_pin_raddr <= list_head;
+    list_pin_raddr <= {issue_region, issue_entry};
   end
 
   tev_ram_1r1w #(
@@ -309,6 +373,14 @@ module tev_page_alloc #(
     end
   end
 
+  // FILL STATE
+  localparam fsm_state_t FsmFill = 4'd0;
+  localparam fsm_state_t FsmSpares = 4'd1;
+  localparam fsm_state_t FsmReady = 4'd2;
+
+  assign fsm = fill_done ? FsmReady : fill_complete ? FsmSpares : FsmFill;
+
+  // COUNT
   // Pages in the free list, on their way out of it and in the prefetch queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -386,6 +458,24 @@ module tev_page_alloc #(
 
   assert property (next_rd_valid && next_rd_ready |-> !page_free[next_rd.page[ListPtrWidth-1:0]])
   else $error("tev_page_alloc: next pointer of free page %0d read", next_rd.page);
+
+  // Region read last, for the rotation check
+  logic [NumRegions-1:0] last_pick;
+  logic                  picked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked    <= 1'b0;
+      last_pick <= '0;
+    end else if (list_issue) begin
+      picked    <= 1'b1;
+      last_pick <= region_pick;
+    end
+  end
+
+  assert property (list_issue && picked && region_ready == '1 |->
+      region_pick == {last_pick[NumRegions-2:0], last_pick[NumRegions-1]})
+  else $error("tev_page_alloc: free list read out of residue order");
 `endif
 
   assert property ($onehot0(page_grant))
@@ -394,11 +484,16 @@ module tev_page_alloc #(
   assert property ((page_grant & ~page_req) == '0)
   else $error("tev_page_alloc: grant without a request");
 
-  assert property (list_issue |-> list_count != '0)
-  else $error("tev_page_alloc: free list underflow");
+  for (genvar region = 0; region < NumRegions; region++) begin : g_region_assert
+    assert property (32'(region_count[region]) <= RegionPages)
+    else $error("tev_page_alloc: free list region %0d overflow", region);
 
-  assert property (32'(list_count) <= NumPages)
-  else $error("tev_page_alloc: free list overflow");
+    assert property (g_region[region].region_write |-> 32'(region_count[region]) < RegionPages)
+    else $error("tev_page_alloc: page pushed into the full region %0d", region);
+  end
+
+  assert property (list_issue |-> $onehot(region_pick) && (region_pick & region_ready) != '0)
+  else $error("tev_page_alloc: free list read from an empty region");
 
   assert property (32'(free_count) <= NumPages)
   else $error("tev_page_alloc: free count overflow");

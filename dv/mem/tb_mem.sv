@@ -12,6 +12,11 @@ module tb_mem;
   localparam int InitialSpares = Cfg.NumLinks * Cfg.SparePages;
   localparam int KeyBase = 100_000;
 
+  // Allocator states of the specification
+  localparam fsm_state_t AllocFill = 4'd0;
+  localparam fsm_state_t AllocSpares = 4'd1;
+  localparam fsm_state_t AllocReady = 4'd2;
+
   logic        clk;
   logic        rst_n;
   string       test_name;
@@ -42,6 +47,7 @@ module tb_mem;
   page_count_t                   free_count;
   logic                          pop;
   logic                          push;
+  fsm_state_t                    alloc_fsm;
   logic         [  NumLinks-1:0] wr_valid;
   mem_wr_req_t                   wr_req         [NumLinks];
   logic         [  NumLinks-1:0] wr_ready;
@@ -74,7 +80,8 @@ module tb_mem;
       .fill_done     (fill_done),
       .free_count    (free_count),
       .pop           (pop),
-      .push          (push)
+      .push          (push),
+      .fsm           (alloc_fsm)
   );
 
   tev_mem_arb #(
@@ -225,14 +232,24 @@ module tb_mem;
   int         max_chain_writes;
   int         max_pending_links;
 
+  // Residue rotation: grants of the last twelve cycles with a grant, and the last
+  // cycle in which some residue had fewer than RotationFree free pages
+  localparam int RotationFree = 6;
+  localparam int RotationRun = 8;
+  localparam int RotationLead = 4;
+  longint     grant_history_cycle[$];
+  int         grant_history_page [$];
+  longint     rotation_bad_cycle;
+  int         rotation_runs;
+
   // Reads and next reads in flight: cycle of the transfer and the expected value
-  longint     read_cycle         [                 $];
-  line_data_t read_expected      [                 $];
-  int         read_address       [                 $];
-  logic       read_checked       [                 $];
-  longint     next_cycle         [                 $];
-  page_t      next_expected      [                 $];
-  logic       next_checked       [                 $];
+  longint     read_cycle         [$];
+  line_data_t read_expected      [$];
+  int         read_address       [$];
+  logic       read_checked       [$];
+  longint     next_cycle         [$];
+  page_t      next_expected      [$];
+  logic       next_checked       [$];
 
   // Driven by the builder with each read: the line regenerated from its section
   line_data_t rd_expected;
@@ -268,6 +285,9 @@ module tb_mem;
     next_expected.delete();
     next_checked.delete();
     grants_since_reset = 0;
+    grant_history_cycle.delete();
+    grant_history_page.delete();
+    rotation_bad_cycle = cycle;
     model_free = NumPages;
     sections_closed = 0;
     sections_read = 0;
@@ -295,6 +315,8 @@ module tb_mem;
     int key;
     int pending_links;
     int chain_writes;
+    int residue_free[Cfg.NumBanks];
+    logic [Cfg.NumBanks-1:0] residue_seen;
     cycle++;
     if (cycle > watchdog_cycles) fail("watchdog expired");
     if (rst_n) begin
@@ -303,6 +325,34 @@ module tb_mem;
       // Free count is registered, so it matches the model of the previous edge.
       if (fill_done && int'(free_count) != model_free) begin
         fail($sformatf("free_count %0d, expected %0d", free_count, model_free));
+      end
+
+      // Residue rotation
+      residue_free = '{default: 0};
+      for (int page = 0; page < NumPages; page++) begin
+        if (owner[page] == OwnerFree) residue_free[page%Cfg.NumBanks]++;
+      end
+      foreach (residue_free[residue]) begin
+        if (residue_free[residue] < RotationFree) rotation_bad_cycle = cycle;
+      end
+      if (page_grant != '0) begin
+        grant_history_cycle.push_back(cycle);
+        grant_history_page.push_back(int'(grant_page));
+        if (grant_history_cycle.size() > RotationRun + RotationLead - 1) begin
+          void'(grant_history_cycle.pop_front());
+          void'(grant_history_page.pop_front());
+        end
+        if (grant_history_cycle.size() == RotationRun + RotationLead - 1 &&
+            rotation_bad_cycle < grant_history_cycle[0]) begin
+          residue_seen = '0;
+          for (int index = RotationLead - 1; index < RotationRun + RotationLead - 1; index++) begin
+            residue_seen[grant_history_page[index]%Cfg.NumBanks] = 1'b1;
+          end
+          if (residue_seen != '1) begin
+            fail($sformatf("eight grants cover residues %b only", residue_seen));
+          end
+          rotation_runs++;
+        end
       end
 
       // Page grants
@@ -627,7 +677,11 @@ module tb_mem;
   endtask
 
   task automatic wait_fill();
-    while (!fill_done) wait_cycle();
+    while (!fill_done) begin
+      if (alloc_fsm != AllocFill && alloc_fsm != AllocSpares) fail("allocator state in the fill");
+      wait_cycle();
+    end
+    if (alloc_fsm != AllocReady) fail($sformatf("allocator state %0d after the fill", alloc_fsm));
     if (int'(free_count) != NumPages - InitialSpares) fail("free count after fill");
     for (int link = 0; link < NumLinks; link++) begin
       if (spare_count[link] != Cfg.SparePages) fail("initial spares missing");
@@ -820,6 +874,52 @@ module tb_mem;
     end
   endtask
 
+  // Every free page hoarded, the free list refilled one residue after another, then
+  // eight one-line sections back to back on all twelve links, three times.
+  task automatic test_residue_refill();
+    page_t residue_pages[Cfg.NumBanks][$];
+    page_t page;
+    int    drained;
+    discard_percent = 0;
+    read_gap = 0;
+    builder_enable = 1'b1;
+    builder_hoard = 1'b1;
+    drained = NumPages - InitialSpares;
+    // The drain runs below the grant rate, with a gap after every section.
+    for (int round = 0; round < drained / NumLinks; round++) begin
+      for (int link = 0; link < NumLinks; link++) feed(link, WordsPerLine, 8);
+    end
+    for (int link = 0; link < drained % NumLinks; link++) feed(link, WordsPerLine, 8);
+    wait_idle();
+    if (free_count != 0) fail($sformatf("free count %0d after the drain", free_count));
+    if (pool.size() != drained) fail($sformatf("%0d pages hoarded", pool.size()));
+    builder_hoard = 1'b0;
+
+    while (pool.size() != 0) begin
+      page = pool.pop_front();
+      residue_pages[page%Cfg.NumBanks].push_back(page);
+    end
+    for (int residue = 0; residue < Cfg.NumBanks; residue++) begin
+      while (residue_pages[residue].size() != 0) begin
+        page = residue_pages[residue].pop_front();
+        owner[page] = OwnerBuilder;
+        free_one(page);
+      end
+    end
+    repeat (8) wait_cycle();
+    if (int'(free_count) != drained) fail("free count after the refill");
+
+    for (int round = 0; round < 3; round++) begin
+      for (int section = 0; section < 8; section++) begin
+        for (int link = 0; link < NumLinks; link++) feed(link, WordsPerLine, 0);
+      end
+      wait_idle();
+    end
+    if (sections_read != drained + 3 * 8 * NumLinks) fail("sections missing");
+    $display("residue_refill: %0d runs of eight grants checked for rotation", rotation_runs);
+    if (rotation_runs == 0) fail("no run of grants met the rotation rule");
+  endtask
+
   // Free pages drained to exactly zero with four links still asking, then refilled.
   task automatic test_drain();
     int rounds;
@@ -971,6 +1071,7 @@ module tb_mem;
     builder_hoard = 1'b0;
     builder_abort = 1'b0;
     lines_checked = 0;
+    rotation_runs = 0;
     max_chain_writes = 0;
     max_pending_links = 0;
     burst_reads_held = 0;
@@ -1004,6 +1105,7 @@ module tb_mem;
       "convoy": test_convoy();
       "reset": test_reset();
       "read_vs_urgent": test_read_vs_urgent();
+      "residue_refill": test_residue_refill();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
