@@ -19,54 +19,91 @@ module tev_link_parse #(
     output logic                word_valid,
     output tev_pkg::link_word_t word_data,
     output logic                word_first,     // first stored word of a section
+    output logic                word_hold,      // held words of a waiting header check
+    output logic                word_drop,      // discard the held words
     output tev_pkg::slot_t      close_slot,     // close fields, valid with adv
-    output tev_pkg::sec_len_t   close_len,
-    output tev_pkg::crc_t       close_crc,
     output tev_pkg::sec_flags_t close_flags,
     output logic                close_enabled,
-    output tev_pkg::link_ev_t   events
+    output logic                close_data,     // the section stored words
+    output logic                data_valid,     // length and CRC of the last close with data
+    output tev_pkg::sec_len_t   data_len,
+    output tev_pkg::crc_t       data_crc,
+    output tev_pkg::link_ev_t   events,
+    output tev_pkg::fsm_state_t fsm
 );
 
   import tev_pkg::*;
 
+  localparam int unsigned HeldMax = WordsPerLine;  // words a waiting check can hold
+  localparam int unsigned CheckWordsWidth = 3;
+  localparam int unsigned DebtWidth = 4;
+
   typedef enum logic [2:0] {
-    StOut,     // between sections, waiting for a HEADER
-    StHeader1, // HEADER seen, waiting for event counter bits 15:0
-    StHeader2, // waiting for the bunch counter word
-    StBody,    // section open, payload
-    StEnd2,    // section open, first END seen
-    StReset    // link reset, draining the store
+    StOut     = 3'd0,  // between sections, waiting for a HEADER
+    StHeader1 = 3'd1,  // HEADER seen, waiting for event counter bits 15:0
+    StHeader2 = 3'd2,  // waiting for the bunch counter word
+    StBody    = 3'd3,  // section open, payload
+    StEnd2    = 3'd4,  // section open, first END seen
+    StOwed    = 3'd5,  // END pair seen while the header check waits
+    StReset   = 3'd6   // link reset, draining the store
   } state_e;
 
-  state_e            state;
-  state_e            state_next;
-  logic              in_valid;  // input register
-  logic              in_ctrl;
-  logic              in_code_err;
-  link_word_t        in_data;
-  logic              storing;  // open section still stores payload
-  logic              storing_next;
-  logic       [ 7:0] header_evt_high;
-  logic              header_high_ok;  // HEADER bits 11:8 are zero
-  logic       [15:0] header_evt_low;
-  sec_len_t          sec_len;
-  sec_len_t          sec_len_next;
-  crc_t              sec_crc;
-  crc_t              sec_crc_next;
-  sec_flags_t        sec_flags;
-  sec_flags_t        sec_flags_next;
-  link_ev_t          events_next;
-  logic              capture_header;
-  logic              capture_evt_low;
-  logic              start_section;
-  crc_t              close_crc_base;
+  typedef enum logic [1:0] {
+    VerdictNone,
+    VerdictWait,
+    VerdictOpen,
+    VerdictStray
+  } verdict_e;
+
+  typedef logic [CheckWordsWidth-1:0] check_words_t;
+  typedef logic [DebtWidth-1:0] debt_t;
+
+  state_e              state;
+  state_e              state_next;
+  logic                check;  // header check waiting, section words held
+  logic                check_next;
+  logic                found;  // the header's event became the expected one
+  logic                found_next;
+  logic                found_bc_ok;
+  logic                found_bc_ok_next;
+  logic                storing;
+  logic                storing_next;
+  logic         [ 7:0] header_evt_high;
+  logic                header_high_ok;  // HEADER bits 11:8 are zero
+  logic         [15:0] header_evt_low;
+  bc_cnt_t             header_bc_back;  // bunch counter mapped back by the offset
+  logic                header_bc_ok;
+  sec_len_t            sec_len;
+  sec_len_t            sec_len_next;
+  crc_t                sec_crc;
+  crc_t                sec_crc_next;
+  sec_flags_t          sec_flags;
+  sec_flags_t          sec_flags_next;
+  check_words_t        check_words;  // words taken while the check waits
+  check_words_t        check_words_next;
+  check_words_t        held_code;  // held words with code_err
+  check_words_t        held_code_next;
+  debt_t               stray_debt;  // counts not yet pulsed
+  debt_t               code_debt;
+  logic         [ 1:0] finish;  // END words being added to the CRC of a close
+  logic         [ 1:0] finish_next;
+  link_ev_t            events_next;
+  logic                capture_header;
+  logic                capture_evt_low;
+  logic                capture_bc;
+  logic                hdr_bc_event;
 
   // INPUT REGISTER
+  logic                in_valid;
+  logic                in_ctrl;
+  logic                in_code_err;
+  link_word_t          in_data;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
     end else begin
-      in_valid <= link_in.valid && in_enable && !reset_active;
+      in_valid <= link_in.valid && in_enable;
     end
   end
 
@@ -83,6 +120,7 @@ module tev_link_parse #(
   logic       word_unexpected;
   logic       word_payload;
   logic       word_control;  // any control word but IDLE
+  logic       word_counted;  // any word but IDLE
 
   assign kind            = in_data[15:12];
   assign word_control    = in_valid && in_ctrl && kind != CTRL_IDLE;
@@ -90,110 +128,308 @@ module tev_link_parse #(
   assign word_end        = word_control && kind == CTRL_END;
   assign word_unexpected = word_control && !word_header && !word_end;
   assign word_payload    = in_valid && !in_ctrl;
+  assign word_counted    = word_control || word_payload;
 
   // HEADER CHECK
   // The header bunch counter is mapped back by the link offset and compared with the
   // trigger's. For counters below orbit_len this equals the forward rule
   // (trigger + offset, reduced once by orbit_len) and needs one subtractor.
-  logic [23:0] header_evt;
-  logic [11:0] header_bc;
-  logic        header_bc_ok;
-  logic [11:0] header_bc_back;
-  logic        match_expected;
-  logic        bc_matches_expected;
-  logic        match_next;
+  bc_cnt_t        bunch_word;
+  bc_cnt_t        bunch_back;
+  logic           bunch_ok;
+  logic    [23:0] header_evt;
+  bc_cnt_t        check_bc;
+  logic           check_bc_ok;
+  logic           header_ok;
+  logic           evt_is_expected;
+  logic           evt_is_next;
+  logic           bc_is_expected;
+  logic           bc_is_next;
+  logic           skip;  // the expected event closes without a section
+
+  assign bunch_word = in_data[11:0];
+  assign bunch_ok = in_data[15:12] == 4'h0 && bunch_word < orbit_len;
+  assign bunch_back = (bunch_word >= bc_offset) ? bunch_word - bc_offset
+                                                : bunch_word + (orbit_len - bc_offset);
 
   assign header_evt = {header_evt_high, header_evt_low};
-  assign header_bc = in_data[11:0];
-  assign header_bc_ok = in_data[15:12] == 4'h0 && header_bc < orbit_len;
-  assign header_bc_back = (header_bc >= bc_offset) ? header_bc - bc_offset
-                                                    : header_bc + (orbit_len - bc_offset);
+  assign check_bc = (state == StHeader2) ? bunch_back : header_bc_back;
+  assign check_bc_ok = (state == StHeader2) ? bunch_ok : header_bc_ok;
+  assign header_ok = header_high_ok && check_bc_ok;
+  assign evt_is_expected = header_evt == exp.evt;
+  assign evt_is_next = exp.next_valid && header_evt == exp.next_evt;
+  assign bc_is_expected = check_bc == exp.bc;
+  assign bc_is_next = check_bc == exp.next_bc;
+  assign skip = exp.valid && (!exp.enabled || exp.timed_out);
 
-  assign match_expected = exp.valid && header_high_ok && header_evt == exp.evt;
-  assign bc_matches_expected = header_bc_ok && header_bc_back == exp.bc;
-  assign match_next = exp.valid && exp.next_valid && header_high_ok &&
-      header_evt == exp.next_evt && header_bc_ok && header_bc_back == exp.next_bc;
+  // CRC
+  // One 16-bit step serves the payload and, in the two cycles after a close with
+  // data, the two END words. The next section stores no word before then.
+  crc_t crc_step;
+
+  assign crc_step = tev_crc_pkg::crc32_update16(sec_crc, (finish != '0) ? EndWord : in_data);
 
   // SECTION STATE
-  logic in_section;
-  logic expected_overdue;  // closes without waiting for the input
+  verdict_e         verdict;
+  logic             checking;
+  logic             open_bc_mismatch;
+  logic             skip_close;
+  logic             missing_close;
+  logic             abandon;  // a waiting check gives up, its header is stray
+  sec_len_t         base_len;  // section after the check of this cycle
+  crc_t             base_crc;
+  sec_flags_t       base_flags;
+  logic             base_storing;
+  logic       [4:0] stray_add;
+  logic       [3:0] code_add;
 
-  assign in_section = state == StBody || state == StEnd2;
-  assign expected_overdue = exp.valid && (!exp.enabled || exp.timed_out);
+  assign checking = check || (state == StHeader2 && word_payload);
 
   always_comb begin
-    state_next      = state;
-    storing_next    = storing;
-    sec_len_next    = sec_len;
-    sec_crc_next    = sec_crc;
-    sec_flags_next  = sec_flags;
-    capture_header  = 1'b0;
-    capture_evt_low = 1'b0;
-    start_section   = 1'b0;
-    adv             = 1'b0;
-    close_len       = sec_len;
-    close_crc_base  = sec_crc;
-    close_flags     = sec_flags;
-    close_enabled   = 1'b1;
-    word_valid      = 1'b0;
-    events_next     = '0;
+    state_next       = state;
+    check_next       = check;
+    found_next       = 1'b0;
+    found_bc_ok_next = found_bc_ok;
+    storing_next     = storing;
+    check_words_next = check_words;
+    held_code_next   = held_code;
+    finish_next      = (finish == 2'd1) ? 2'd2 : 2'd0;
+    capture_header   = 1'b0;
+    capture_evt_low  = 1'b0;
+    capture_bc       = 1'b0;
+    adv              = 1'b0;
+    skip_close       = 1'b0;
+    missing_close    = 1'b0;
+    abandon          = 1'b0;
+    word_valid       = 1'b0;
+    word_drop        = 1'b0;
+    verdict          = VerdictNone;
+    open_bc_mismatch = 1'b0;
+    stray_add        = '0;
+    code_add         = '0;
+    hdr_bc_event     = 1'b0;
+    base_len         = sec_len;
+    base_crc         = sec_crc;
+    base_flags       = sec_flags;
+    base_storing     = storing;
 
-    unique case (state)
+    // CHECK
+    // A header is compared with the first expected event that does not close at
+    // once. Such events close one per cycle, and the words that arrive meanwhile are
+    // held in the line assembly until the check is made.
+    if (checking && !reset_req) begin
+      if (!header_ok) begin
+        verdict = VerdictStray;
+      end else if (found) begin
+        if (skip) begin
+          skip_close = 1'b1;
+          verdict    = VerdictStray;
+        end else begin
+          verdict          = VerdictOpen;
+          open_bc_mismatch = !found_bc_ok;
+        end
+      end else if (!exp.valid) begin
+        verdict = VerdictStray;
+      end else if (skip) begin
+        skip_close = 1'b1;
+        if (evt_is_next) begin
+          found_next       = 1'b1;
+          found_bc_ok_next = bc_is_next;
+          verdict          = VerdictWait;
+        end else begin
+          verdict = exp.next_valid ? VerdictWait : VerdictStray;
+        end
+      end else if (evt_is_expected) begin
+        verdict          = VerdictOpen;
+        open_bc_mismatch = !bc_is_expected;
+      end else if (evt_is_next && bc_is_next) begin
+        // ahead by one
+        missing_close    = 1'b1;
+        found_next       = 1'b1;
+        found_bc_ok_next = 1'b1;
+        verdict          = VerdictWait;
+      end else begin
+        verdict = VerdictStray;
+      end
+    end else if (!reset_req && skip &&
+                 (state == StOut || state == StHeader1 || state == StHeader2)) begin
+      skip_close = 1'b1;
+    end
+
+    // A confirmed check releases the held words, or drops them if the event is
+    // already rejected, as if the reject had come before the header.
+    if (check && verdict == VerdictOpen) begin
+      if (exp.rejected) begin
+        word_drop                  = sec_len != '0;
+        base_len                   = '0;
+        base_crc                   = tev_crc_pkg::Crc32Init;
+        base_flags[FLAG_CODE_ERR]  = 1'b0;
+        base_flags[FLAG_TRUNCATED] = 1'b0;
+        base_storing               = 1'b0;
+      end else begin
+        code_add = code_add + 4'(held_code);
+      end
+      base_flags[FLAG_BC_MISMATCH] = open_bc_mismatch;
+    end
+    if (verdict == VerdictOpen) begin
+      hdr_bc_event = open_bc_mismatch;
+    end
+    sec_len_next   = base_len;
+    sec_crc_next   = base_crc;
+    sec_flags_next = base_flags;
+
+    case (state)
       StReset: begin
+        stray_add = stray_add + 5'(word_counted);
         if (store_idle) begin
           state_next = StOut;
         end
       end
 
-      StBody, StEnd2: begin
-        if (!exp.enabled) begin
-          // Only after an ahead-by-one header into an event outside the link mask,
-          // whose header is then counted as stray.
-          adv                        = 1'b1;
-          close_len                  = '0;
-          close_crc_base             = tev_crc_pkg::Crc32Init;
-          close_flags                = '0;
-          close_enabled              = 1'b0;
-          events_next[LINK_EV_STRAY] = 1'b1;
-          capture_header             = word_header && !reset_req;
-          if (reset_req) begin
-            state_next = StReset;
-          end else begin
-            state_next = word_header ? StHeader1 : StOut;
-          end
-        end else if (reset_req) begin
-          adv = 1'b1;
-          close_flags[FLAG_RESET] = 1'b1;
+      StOut, StHeader1, StHeader2: begin
+        if (reset_req) begin
+          stray_add  = stray_add + 5'(word_counted);
           state_next = StReset;
+        end else if (state == StHeader2 && word_payload) begin
+          capture_bc = 1'b1;
+          if (verdict == VerdictStray) begin
+            stray_add  = stray_add + 5'd1;
+            state_next = StOut;
+          end else begin
+            state_next                       = StBody;
+            check_next                       = verdict == VerdictWait;
+            storing_next                     = 1'b1;
+            sec_len_next                     = '0;
+            sec_crc_next                     = tev_crc_pkg::Crc32Init;
+            sec_flags_next                   = '0;
+            sec_flags_next[FLAG_BC_MISMATCH] = open_bc_mismatch;
+            check_words_next                 = '0;
+            held_code_next                   = '0;
+          end
         end else if (word_header) begin
-          adv = 1'b1;
-          close_flags[FLAG_NO_END] = 1'b1;
+          // A HEADER abandons a header in progress.
+          stray_add      = stray_add + 5'(state != StOut);
           capture_header = 1'b1;
-          state_next = StHeader1;
-        end else if (state == StEnd2 && word_end) begin
+          state_next     = StHeader1;
+        end else if (word_control) begin
+          // an interrupted header and the control word are both discarded
+          stray_add  = stray_add + ((state != StOut) ? 5'd2 : 5'd1);
+          state_next = StOut;
+        end else if (word_payload) begin
+          if (state == StHeader1) begin
+            capture_evt_low = 1'b1;
+            state_next      = StHeader2;
+          end else begin
+            stray_add = stray_add + 5'd1;
+          end
+        end
+      end
+
+      StBody, StEnd2, StOwed: begin
+        if (reset_req) begin
+          stray_add = stray_add + 5'(word_counted);
+          if (check) begin
+            abandon = 1'b1;
+          end else begin
+            adv                        = 1'b1;
+            sec_flags_next[FLAG_RESET] = 1'b1;
+          end
+          check_next = 1'b0;
+          state_next = StReset;
+        end else if (check && verdict == VerdictStray) begin
+          // The waiting check failed: the section was a stray header.
+          abandon    = 1'b1;
+          check_next = 1'b0;
+          if (word_header) begin
+            capture_header = 1'b1;
+            state_next     = StHeader1;
+          end else begin
+            stray_add  = stray_add + 5'(word_counted);
+            state_next = StOut;
+          end
+        end else if (check && verdict == VerdictWait) begin
+          if (word_counted && !word_header && state != StOwed) begin
+            check_words_next = check_words + 1'b1;
+          end
+          if (word_header || (word_counted && state != StOwed && check_words == '1)) begin
+            abandon        = 1'b1;
+            check_next     = 1'b0;
+            stray_add      = stray_add + 5'(!word_header);
+            capture_header = word_header;
+            state_next     = word_header ? StHeader1 : StOut;
+          end else if (state == StOwed) begin
+            stray_add = stray_add + 5'(word_counted);
+          end else if (state == StBody) begin
+            if (word_payload && base_storing) begin
+              if (sec_len == cap) begin
+                sec_flags_next[FLAG_TRUNCATED] = 1'b1;
+                storing_next = 1'b0;
+              end else if (32'(sec_len) == HeldMax) begin
+                abandon    = 1'b1;
+                check_next = 1'b0;
+                stray_add  = stray_add + 5'd1;
+                state_next = StOut;
+              end else begin
+                word_valid   = 1'b1;
+                sec_len_next = sec_len + 1'b1;
+                sec_crc_next = crc_step;
+                if (in_code_err) begin
+                  sec_flags_next[FLAG_CODE_ERR] = 1'b1;
+                  held_code_next = held_code + 1'b1;
+                end
+              end
+            end else if (word_end) begin
+              state_next = StEnd2;
+            end else if (word_unexpected) begin
+              sec_flags_next[FLAG_UNEXP_CTRL] = 1'b1;
+            end
+          end else if (word_end) begin
+            state_next = StOwed;
+          end else if (word_payload || word_unexpected) begin
+            sec_flags_next[FLAG_UNEXP_CTRL] = 1'b1;
+          end
+        end else if (state == StOwed) begin
+          // confirmed in this cycle: the section closes on its END pair
           adv        = 1'b1;
-          state_next = StOut;
-        end else if (exp.timed_out) begin
-          adv = 1'b1;
-          close_flags[FLAG_TIMEOUT] = 1'b1;
-          events_next[LINK_EV_STRAY] = word_payload || word_control;
-          state_next = StOut;
+          check_next = 1'b0;
+          if (word_header) begin
+            capture_header = 1'b1;
+            state_next     = StHeader1;
+          end else begin
+            stray_add  = stray_add + 5'(word_counted);
+            state_next = StOut;
+          end
         end else begin
+          check_next = 1'b0;
           if (exp.rejected) begin
             storing_next = 1'b0;
           end
-          if (state == StBody) begin
-            if (word_payload && storing && !exp.rejected) begin
-              if (sec_len == cap) begin
+          if (word_header) begin
+            adv = 1'b1;
+            sec_flags_next[FLAG_NO_END] = 1'b1;
+            capture_header = 1'b1;
+            state_next = StHeader1;
+          end else if (state == StEnd2 && word_end) begin
+            adv        = 1'b1;
+            state_next = StOut;
+          end else if (exp.timed_out) begin
+            // A word in the cycle of the deadline is not stored.
+            adv = 1'b1;
+            sec_flags_next[FLAG_TIMEOUT] = 1'b1;
+            stray_add = stray_add + 5'(word_counted);
+            state_next = StOut;
+          end else if (state == StBody) begin
+            if (word_payload && base_storing && !exp.rejected) begin
+              if (sec_len_next == cap) begin
                 sec_flags_next[FLAG_TRUNCATED] = 1'b1;
                 storing_next = 1'b0;
               end else begin
                 word_valid   = 1'b1;
-                sec_len_next = sec_len + 1'b1;
-                sec_crc_next = tev_crc_pkg::crc32_update16(sec_crc, in_data);
+                sec_len_next = sec_len_next + 1'b1;
+                sec_crc_next = crc_step;
                 if (in_code_err) begin
                   sec_flags_next[FLAG_CODE_ERR] = 1'b1;
-                  events_next[LINK_EV_CODE_ERR] = 1'b1;
+                  code_add = code_add + 4'd1;
                 end
               end
             end else if (word_end) begin
@@ -207,68 +443,71 @@ module tev_link_parse #(
         end
       end
 
-      StOut, StHeader1, StHeader2: begin
-        if (reset_req) begin
-          state_next = StReset;
-        end else begin
-          if (expected_overdue) begin
-            adv                       = 1'b1;
-            close_len                 = '0;
-            close_crc_base            = tev_crc_pkg::Crc32Init;
-            close_flags               = '0;
-            close_flags[FLAG_MISSING] = exp.enabled;
-            close_enabled             = exp.enabled;
-          end
-          if (word_header) begin
-            // A HEADER abandons a header in progress.
-            events_next[LINK_EV_STRAY] = state != StOut;
-            capture_header = 1'b1;
-            state_next = StHeader1;
-          end else if (word_control) begin
-            events_next[LINK_EV_STRAY] = 1'b1;
-            state_next = StOut;
-          end else if (word_payload) begin
-            if (state == StHeader1) begin
-              capture_evt_low = 1'b1;
-              state_next = StHeader2;
-            end else if (state == StOut) begin
-              events_next[LINK_EV_STRAY] = 1'b1;
-            end else if (match_expected && !expected_overdue) begin
-              start_section = 1'b1;
-              sec_flags_next = '0;
-              sec_flags_next[FLAG_BC_MISMATCH] = !bc_matches_expected;
-              events_next[LINK_EV_HDR_BC] = !bc_matches_expected;
-            end else if (match_next) begin
-              // Ahead by one: the expected event closes empty unless it closes as
-              // overdue in this same cycle.
-              if (!expected_overdue) begin
-                adv                       = 1'b1;
-                close_len                 = '0;
-                close_crc_base            = tev_crc_pkg::Crc32Init;
-                close_flags               = '0;
-                close_flags[FLAG_MISSING] = 1'b1;
-              end
-              start_section  = 1'b1;
-              sec_flags_next = '0;
-            end else begin
-              events_next[LINK_EV_STRAY] = 1'b1;
-              state_next = StOut;
-            end
-          end
-        end
+      default: begin
+        state_next = StOut;
       end
     endcase
 
-    // A reject is applied word by word. The header of a rejected event is still
-    // matched, so its data is consumed rather than counted as stray, and its section
-    // closes on the END pair with whatever was stored before the reject.
-    if (start_section) begin
-      state_next   = StBody;
-      storing_next = 1'b1;
-      sec_len_next = '0;
-      sec_crc_next = tev_crc_pkg::Crc32Init;
+    // Dropped held words were one stray header and the words after it.
+    if (abandon) begin
+      word_drop = sec_len != '0;
+      stray_add = stray_add + 5'd1 + 5'(check_words);
     end
 
+    // A close with data adds the two END words to its CRC in the next two cycles,
+    // while the following section is still in its header.
+    if (adv && !skip_close && !missing_close && sec_len_next != '0) begin
+      finish_next = 2'd1;
+    end
+    if (finish == 2'd1) begin
+      sec_crc_next = crc_step;
+    end
+
+    if (skip_close || missing_close) begin
+      adv = 1'b1;
+    end
+
+  end
+
+  // CLOSE FIELDS
+  always_comb begin
+    close_flags   = sec_flags_next;
+    close_enabled = 1'b1;
+    close_data    = sec_len_next != '0;
+    if (skip_close || missing_close) begin
+      close_flags               = '0;
+      close_flags[FLAG_MISSING] = exp.enabled;
+      close_enabled             = exp.enabled;
+      close_data                = 1'b0;
+    end
+  end
+
+  assign close_slot = exp.slot;
+  assign data_valid = finish == 2'd2;
+  assign data_len = sec_len;
+  assign data_crc = tev_crc_pkg::crc32_final(crc_step);
+
+  assign word_data = in_data;
+  assign word_first = sec_len == '0;
+  assign word_hold = check && sec_len != '0 && verdict != VerdictOpen;
+
+  assign reset_active = state == StReset;
+  assign fsm = {check, state};
+
+  // COUNTER PULSES
+  // A waiting check that fails reports its header and words at once, so stray and
+  // code-error counts can exceed one a cycle and are paid out from a small debt.
+  logic [5:0] stray_total;
+  logic [4:0] code_total;
+
+  assign stray_total = 6'(stray_debt) + 6'(stray_add);
+  assign code_total  = 5'(code_debt) + 5'(code_add);
+
+  always_comb begin
+    events_next                   = '0;
+    events_next[LINK_EV_HDR_BC]   = hdr_bc_event;
+    events_next[LINK_EV_STRAY]    = stray_total != '0;
+    events_next[LINK_EV_CODE_ERR] = code_total != '0;
     if (adv) begin
       events_next[LINK_EV_SECTION]   = close_enabled;
       events_next[LINK_EV_TRUNCATED] = close_flags[FLAG_TRUNCATED];
@@ -278,30 +517,36 @@ module tev_link_parse #(
     end
   end
 
-  // CLOSE FIELDS
-  assign close_slot = exp.slot;
-  assign close_crc = tev_crc_pkg::crc32_final(
-      tev_crc_pkg::crc32_update16(tev_crc_pkg::crc32_update16(close_crc_base, EndWord), EndWord)
-  );
-
-  assign word_data = in_data;
-  assign word_first = sec_len == '0;
-  assign reset_active = state == StReset;
-
   // STATE REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state     <= StOut;
-      storing   <= 1'b0;
-      sec_len   <= '0;
-      sec_flags <= '0;
-      events    <= '0;
+      state       <= StOut;
+      check       <= 1'b0;
+      found       <= 1'b0;
+      found_bc_ok <= 1'b0;
+      storing     <= 1'b0;
+      sec_len     <= '0;
+      sec_flags   <= '0;
+      check_words <= '0;
+      held_code   <= '0;
+      stray_debt  <= '0;
+      code_debt   <= '0;
+      finish      <= '0;
+      events      <= '0;
     end else begin
-      state     <= state_next;
-      storing   <= storing_next;
-      sec_len   <= sec_len_next;
-      sec_flags <= sec_flags_next;
-      events    <= events_next;
+      state       <= state_next;
+      check       <= check_next;
+      found       <= found_next;
+      found_bc_ok <= found_bc_ok_next;
+      storing     <= storing_next;
+      sec_len     <= sec_len_next;
+      sec_flags   <= sec_flags_next;
+      check_words <= check_words_next;
+      held_code   <= held_code_next;
+      stray_debt  <= debt_t'(stray_total - 6'(stray_total != '0));
+      code_debt   <= debt_t'(code_total - 5'(code_total != '0));
+      finish      <= finish_next;
+      events      <= events_next;
     end
   end
 
@@ -314,6 +559,10 @@ module tev_link_parse #(
     if (capture_evt_low) begin
       header_evt_low <= in_data;
     end
+    if (capture_bc) begin
+      header_bc_back <= bunch_back;
+      header_bc_ok   <= bunch_ok;
+    end
   end
 
   // ASSERTIONS
@@ -324,7 +573,7 @@ module tev_link_parse #(
   assert property (adv |-> exp.valid)
   else $error("tev_link_parse: adv without an expected event");
 
-  assert property (in_section |-> exp.valid)
+  assert property ((state == StBody || state == StEnd2) && !check |-> exp.valid)
   else $error("tev_link_parse: section open without an expected event");
 
   // In the cycle after adv the expected event is the next queue entry, so two
@@ -335,13 +584,38 @@ module tev_link_parse #(
   assert property (cap != '0 && 32'(cap) <= Cfg.MaxCapWords)
   else $error("tev_link_parse: cap outside 1 to MaxCapWords");
 
-  assert property (sec_len <= cap)
+  // The length of a closed section stays until the next one starts, and the cap may
+  // have been lowered since.
+  assert property (state == StBody || state == StEnd2 || state == StOwed |-> sec_len <= cap)
   else $error("tev_link_parse: section longer than the cap");
 
-  assert property (!(word_valid && adv))
-  else $error("tev_link_parse: word stored in the cycle of a close");
+  assert property (!(word_valid && adv && close_data))
+  else $error("tev_link_parse: word stored in the cycle of a close with data");
 
   assert property (reset_active |-> !word_valid && !adv)
   else $error("tev_link_parse: section activity during a link reset");
+
+  assert property (check |-> 32'(sec_len) <= HeldMax)
+  else $error("tev_link_parse: waiting check holds more than a line");
+
+  assert property (state == StOwed |-> check)
+  else $error("tev_link_parse: END pair owed without a waiting check");
+
+  assert property (!(word_drop && word_valid))
+  else $error("tev_link_parse: held words dropped while a word is stored");
+
+  // The next section stores its first word three cycles after a close at the
+  // earliest, so the CRC unit is free for the two END words.
+  assert property (finish != '0 |-> !word_valid)
+  else $error("tev_link_parse: payload word while a close CRC is finished");
+
+  assert property (finish == 2'd1 |-> !adv || !close_data)
+  else $error("tev_link_parse: close with data while a close CRC is finished");
+
+  assert property (stray_total <= 6'((1 << DebtWidth) - 1) + 6'd1)
+  else $error("tev_link_parse: stray count debt overflow");
+
+  assert property (code_total <= 5'((1 << DebtWidth) - 1) + 5'd1)
+  else $error("tev_link_parse: code-error count debt overflow");
 
 endmodule

@@ -7,49 +7,55 @@ module tev_link_rx #(
     parameter type next_wr_t = tev_pkg::next_wr_t,
     parameter type sec_close_t = tev_pkg::sec_close_t
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     // configuration, stable while any event is in flight
-    input  logic                                                in_enable,
-    input  tev_pkg::sec_len_t                                   cap,
-    input  tev_pkg::bc_cnt_t                                    bc_offset,
-    input  tev_pkg::bc_cnt_t                                    orbit_len,
-    input  logic                                                reset_req,
-    output logic                                                reset_active,
+    input  logic                                                  in_enable,
+    input  tev_pkg::sec_len_t                                     cap,
+    input  tev_pkg::bc_cnt_t                                      bc_offset,
+    input  tev_pkg::bc_cnt_t                                      orbit_len,
+    input  logic                                                  reset_req,
+    output logic                                                  reset_active,
     // front-end link
-    input  link_in_t                                            link_in,
+    input  link_in_t                                              link_in,
     // expected event
-    input  link_exp_t                                           exp,
-    output logic                                                adv,
+    input  link_exp_t                                             exp,
+    output logic                                                  adv,
     // spare refills
-    output logic                                                page_req,
-    input  logic                                                page_grant,
-    input  tev_pkg::page_t                                      grant_page,
+    output logic                                                  page_req,
+    input  logic                                                  page_grant,
+    input  tev_pkg::page_t                                        grant_page,
     // chain writes
-    output logic                                                next_wr_valid,
-    output next_wr_t                                            next_wr,
-    input  logic                                                next_wr_ready,
+    output logic                                                  next_wr_valid,
+    output next_wr_t                                              next_wr,
+    input  logic                                                  next_wr_ready,
     // line writes
-    output logic                                                mem_wr_valid,
-    output mem_wr_req_t                                         mem_wr,
-    input  logic                                                mem_wr_ready,
-    output logic              [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level,
+    output logic                                                  mem_wr_valid,
+    output mem_wr_req_t                                           mem_wr,
+    input  logic                                                  mem_wr_ready,
+    output logic                [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level,
     // section close
-    output logic                                                close_valid,
-    output sec_close_t                                          close,
-    input  logic                                                close_ready,
+    output logic                                                  close_valid,
+    output sec_close_t                                            close,
+    input  logic                                                  close_ready,
     // counter pulses
-    output tev_pkg::link_ev_t                                   events
+    output tev_pkg::link_ev_t                                     events,
+    // state of the section FSM
+    output tev_pkg::fsm_state_t                                   fsm
 );
 
   logic                word_valid;
   tev_pkg::link_word_t word_data;
   logic                word_first;
+  logic                word_hold;
+  logic                word_drop;
   tev_pkg::slot_t      close_slot;
-  tev_pkg::sec_len_t   close_len;
-  tev_pkg::crc_t       close_crc;
   tev_pkg::sec_flags_t close_flags;
   logic                close_enabled;
+  logic                close_data;
+  logic                data_valid;
+  tev_pkg::sec_len_t   data_len;
+  tev_pkg::crc_t       data_crc;
   logic                store_idle;
 
   // PARSER
@@ -73,12 +79,17 @@ module tev_link_rx #(
       .word_valid   (word_valid),
       .word_data    (word_data),
       .word_first   (word_first),
+      .word_hold    (word_hold),
+      .word_drop    (word_drop),
       .close_slot   (close_slot),
-      .close_len    (close_len),
-      .close_crc    (close_crc),
       .close_flags  (close_flags),
       .close_enabled(close_enabled),
-      .events       (events)
+      .close_data   (close_data),
+      .data_valid   (data_valid),
+      .data_len     (data_len),
+      .data_crc     (data_crc),
+      .events       (events),
+      .fsm          (fsm)
   );
 
   // STORE
@@ -94,12 +105,16 @@ module tev_link_rx #(
       .word_valid   (word_valid),
       .word_data    (word_data),
       .word_first   (word_first),
+      .word_hold    (word_hold),
+      .word_drop    (word_drop),
       .close_push   (adv),
       .close_slot   (close_slot),
-      .close_len    (close_len),
-      .close_crc    (close_crc),
       .close_flags  (close_flags),
       .close_enabled(close_enabled),
+      .close_data   (close_data),
+      .data_valid   (data_valid),
+      .data_len     (data_len),
+      .data_crc     (data_crc),
       .idle         (store_idle),
       .page_req     (page_req),
       .page_grant   (page_grant),

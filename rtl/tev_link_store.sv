@@ -1,4 +1,4 @@
-// Link line packing, line FIFO, page write stage and section close queue.
+// Link line packing, line FIFO, page write stage and ordered section closes.
 module tev_link_store #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
@@ -13,12 +13,16 @@ module tev_link_store #(
     input  logic                                 word_valid,
     input  tev_pkg::link_word_t                  word_data,
     input  logic                                 word_first,
+    input  logic                                 word_hold,
+    input  logic                                 word_drop,
     input  logic                                 close_push,
     input  tev_pkg::slot_t                       close_slot,
-    input  tev_pkg::sec_len_t                    close_len,
-    input  tev_pkg::crc_t                        close_crc,
     input  tev_pkg::sec_flags_t                  close_flags,
     input  logic                                 close_enabled,
+    input  logic                                 close_data,
+    input  logic                                 data_valid,
+    input  tev_pkg::sec_len_t                    data_len,
+    input  tev_pkg::crc_t                        data_crc,
     output logic                                 idle,
     // spare refills
     output logic                                 page_req,
@@ -44,10 +48,10 @@ module tev_link_store #(
   localparam int unsigned LaneWidth = $clog2(WordsPerLine + 1);
   localparam int unsigned SecLinesWidth = $clog2(TevCfgDefault.MaxCapWords / WordsPerLine + 1);
   localparam int unsigned SpareWidth = $clog2(Cfg.SparePages + 1);
-  localparam int unsigned QueueDepth = Cfg.NumSlots;
-  localparam int unsigned QueuePtrWidth = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
-  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam logic [QueuePtrWidth-1:0] QueueLast = QueuePtrWidth'(QueueDepth - 1);
+  localparam int unsigned RecordDepth = Cfg.NumSlots;
+  localparam int unsigned DataDepth = 4;  // closes with data waiting at once
+  localparam int unsigned DataPtrWidth = $clog2(DataDepth);
+  localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
   localparam int unsigned PageShift = $clog2(WordsPerPage);
   localparam int unsigned LineShift = $clog2(WordsPerLine);
 
@@ -72,7 +76,7 @@ module tev_link_store #(
 
   assign assembly_done = assembly_count == LaneWidth'(WordsPerLine) ||
       (assembly_count != '0 && assembly_flushed);
-  assign assembly_push = assembly_done && fifo_in_ready;
+  assign assembly_push = assembly_done && fifo_in_ready && !word_hold && !word_drop;
 
   // Unused lanes of a partial line are sent as zero.
   always_comb begin
@@ -88,6 +92,9 @@ module tev_link_store #(
       assembly_count   <= '0;
       assembly_first   <= 1'b0;
       assembly_flushed <= 1'b0;
+    end else if (word_drop) begin
+      assembly_count   <= '0;
+      assembly_flushed <= 1'b0;
     end else begin
       if (word_valid) begin
         if (assembly_count == '0 || assembly_push) begin
@@ -100,7 +107,7 @@ module tev_link_store #(
       end else if (assembly_push) begin
         assembly_count   <= '0;
         assembly_flushed <= 1'b0;
-      end else if (close_push && assembly_count != '0) begin
+      end else if (close_push && close_data && assembly_count != '0) begin
         assembly_flushed <= 1'b1;
       end
     end
@@ -127,7 +134,7 @@ module tev_link_store #(
   ) u_line_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (assembly_done),
+      .in_valid (assembly_done && !word_hold && !word_drop),
       .in_ready (fifo_in_ready),
       .in_data  (assembly_line),
       .out_valid(head_valid),
@@ -173,12 +180,11 @@ module tev_link_store #(
   page_t      current_page;
   page_t      first_page;
   logic       next_pending;
-  next_wr_t   next_request;
+  page_t      previous_page;  // page left by the pending chain write
   logic       crossing;
   logic       needs_spare;
   logic       line_accept;
-  logic       sec_complete;
-  logic       lines_complete;  // completion of a section with lines
+  logic       sec_complete;  // last line and chain write of a section done
 
   assign crossing = !head.first && sec_lines[LineIdxWidth-1:0] == '0;
   assign needs_spare = head.first || crossing;
@@ -194,7 +200,10 @@ module tev_link_store #(
   assign spare_take = line_accept && needs_spare;
 
   assign next_wr_valid = next_pending;
-  assign next_wr = next_request;
+  // The page crossed to stays current until the chain write is taken, because the
+  // next crossing and the next section both wait for it.
+  assign next_wr.page = previous_page;
+  assign next_wr.next = current_page;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +224,7 @@ module tev_link_store #(
         end else begin
           sec_lines <= sec_lines + 1'b1;
         end
-      end else if (lines_complete) begin
+      end else if (sec_complete) begin
         sec_active <= 1'b0;
       end
       if (line_accept && crossing) begin
@@ -228,97 +237,132 @@ module tev_link_store #(
 
   always_ff @(posedge clk) begin
     if (line_accept && crossing) begin
-      next_request.page <= current_page;
-      next_request.next <= spare_page[0];
+      previous_page <= current_page;
     end
   end
 
-  // CLOSE QUEUE
-  // Entries from tail to mid wait for their lines and chain write, entries from mid
-  // to head for the descriptor write. Every entry is a different slot of the
-  // event queue, so NumSlots entries never overflow.
-  slot_t                            queue_slot      [QueueDepth];
-  sec_len_t                         queue_len       [QueueDepth];
-  crc_t                             queue_crc       [QueueDepth];
-  sec_flags_t                       queue_flags     [QueueDepth];
-  logic                             queue_enabled   [QueueDepth];
-  page_t                            queue_first_page[QueueDepth];
-  logic       [  QueuePtrWidth-1:0] tail_ptr;
-  logic       [  QueuePtrWidth-1:0] mid_ptr;
-  logic       [  QueuePtrWidth-1:0] head_ptr;
-  logic       [QueueCountWidth-1:0] pending_count;
-  logic       [QueueCountWidth-1:0] done_count;
-  sec_len_t                         mid_len;
-  sec_lines_t                       mid_lines;
-  logic                             close_taken;
+  // CLOSE RECORDS
+  // Every close of the link keeps its order in the record FIFO. A record names a
+  // distinct slot of the event queue, so NumSlots entries never overflow. Only a close
+  // with data needs length, CRC and first page, which wait in a shorter FIFO: from
+  // tail to mid for the last line and chain write of the section, from mid to head
+  // for the descriptor store.
+  typedef struct packed {
+    slot_t      slot;
+    sec_flags_t flags;
+    logic       enabled;
+    logic       has_data;
+  } close_rec_t;
 
-  assign mid_len = queue_len[mid_ptr];
+  localparam crc_t EmptyCrc = tev_crc_pkg::crc32_final(
+      tev_crc_pkg::crc32_update16(
+          tev_crc_pkg::crc32_update16(tev_crc_pkg::Crc32Init, EndWord), EndWord)
+  );
+
+  close_rec_t                             record_in;
+  logic                                   record_in_ready;
+  logic                                   record_valid;
+  close_rec_t                             record;
+  logic       [$clog2(RecordDepth+1)-1:0] record_level;
+  logic                                   close_taken;
+
+  assign record_in.slot     = close_slot;
+  assign record_in.flags    = close_flags;
+  assign record_in.enabled  = close_enabled;
+  assign record_in.has_data = close_data;
+
+  tev_fifo #(
+      .Depth (RecordDepth),
+      .data_t(close_rec_t)
+  ) u_record_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (close_push),
+      .in_ready (record_in_ready),
+      .in_data  (record_in),
+      .out_valid(record_valid),
+      .out_ready(close_taken),
+      .out_data (record),
+      .level    (record_level)
+  );
+
+  sec_len_t                        data_len_q                                   [DataDepth];
+  crc_t                            data_crc_q                                   [DataDepth];
+  page_t                           data_page_q                                  [DataDepth];
+  logic       [  DataPtrWidth-1:0] data_tail;
+  logic       [  DataPtrWidth-1:0] data_mid;
+  logic       [  DataPtrWidth-1:0] data_head;
+  logic       [DataCountWidth-1:0] data_waiting;  // behind their lines
+  logic       [DataCountWidth-1:0] data_done;  // ready for the descriptor store
+  sec_len_t                        mid_len;
+  sec_lines_t                      mid_lines;
+  logic                            data_taken;
+
+  assign mid_len = data_len_q[data_mid];
   assign mid_lines = SecLinesWidth'((32'(mid_len) + WordsPerLine - 1) >> LineShift);
-  assign sec_complete = pending_count != '0 && (mid_len == '0 ||
-      (sec_active && sec_lines == mid_lines && !next_pending));
-  assign lines_complete = sec_complete && mid_len != '0;
+  assign sec_complete = data_waiting != '0 && sec_active && sec_lines == mid_lines && !next_pending;
+  assign close_valid = record_valid && (!record.has_data || data_done != '0);
   assign close_taken = close_valid && close_ready;
+  assign data_taken = close_taken && record.has_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tail_ptr      <= '0;
-      mid_ptr       <= '0;
-      head_ptr      <= '0;
-      pending_count <= '0;
-      done_count    <= '0;
+      data_tail    <= '0;
+      data_mid     <= '0;
+      data_head    <= '0;
+      data_waiting <= '0;
+      data_done    <= '0;
     end else begin
-      if (close_push) begin
-        tail_ptr <= (tail_ptr == QueueLast) ? '0 : tail_ptr + 1'b1;
+      if (data_valid) begin
+        data_tail <= data_tail + 1'b1;
       end
       if (sec_complete) begin
-        mid_ptr <= (mid_ptr == QueueLast) ? '0 : mid_ptr + 1'b1;
+        data_mid <= data_mid + 1'b1;
       end
-      if (close_taken) begin
-        head_ptr <= (head_ptr == QueueLast) ? '0 : head_ptr + 1'b1;
+      if (data_taken) begin
+        data_head <= data_head + 1'b1;
       end
-      if (close_push && !sec_complete) begin
-        pending_count <= pending_count + 1'b1;
-      end else if (sec_complete && !close_push) begin
-        pending_count <= pending_count - 1'b1;
+      if (data_valid && !sec_complete) begin
+        data_waiting <= data_waiting + 1'b1;
+      end else if (sec_complete && !data_valid) begin
+        data_waiting <= data_waiting - 1'b1;
       end
-      if (sec_complete && !close_taken) begin
-        done_count <= done_count + 1'b1;
-      end else if (close_taken && !sec_complete) begin
-        done_count <= done_count - 1'b1;
+      if (sec_complete && !data_taken) begin
+        data_done <= data_done + 1'b1;
+      end else if (data_taken && !sec_complete) begin
+        data_done <= data_done - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (close_push) begin
-      queue_slot[tail_ptr]    <= close_slot;
-      queue_len[tail_ptr]     <= close_len;
-      queue_crc[tail_ptr]     <= close_crc;
-      queue_flags[tail_ptr]   <= close_flags;
-      queue_enabled[tail_ptr] <= close_enabled;
+    if (data_valid) begin
+      data_len_q[data_tail] <= data_len;
+      data_crc_q[data_tail] <= data_crc;
     end
     if (sec_complete) begin
-      queue_first_page[mid_ptr] <= first_page;
+      data_page_q[data_mid] <= first_page;
     end
   end
 
   // CLOSE OUTPUT
-  claim_t cap_pages;
-  claim_t len_pages;
+  claim_t   cap_pages;
+  claim_t   len_pages;
+  sec_len_t head_len;
 
+  assign head_len = record.has_data ? data_len_q[data_head] : '0;
   assign cap_pages = claim_t'((32'(cap) + WordsPerPage - 1) >> PageShift);
-  assign len_pages = claim_t'((32'(queue_len[head_ptr]) + WordsPerPage - 1) >> PageShift);
+  assign len_pages = claim_t'((32'(head_len) + WordsPerPage - 1) >> PageShift);
 
-  assign close_valid = done_count != '0;
-  assign close.slot = queue_slot[head_ptr];
-  assign close.desc.first_page = queue_first_page[head_ptr];
-  assign close.desc.len = queue_len[head_ptr];
-  assign close.desc.crc = queue_crc[head_ptr];
-  assign close.desc.flags = queue_flags[head_ptr];
-  assign close.claim_return = queue_enabled[head_ptr] ? cap_pages - len_pages : '0;
+  assign close.slot = record.slot;
+  assign close.desc.first_page = record.has_data ? data_page_q[data_head] : '0;
+  assign close.desc.len = head_len;
+  assign close.desc.crc = record.has_data ? data_crc_q[data_head] : EmptyCrc;
+  assign close.desc.flags = record.flags;
+  assign close.claim_return = record.enabled ? cap_pages - len_pages : '0;
 
   assign idle = assembly_count == '0 && !head_valid && !sec_active && !next_pending &&
-      pending_count == '0 && done_count == '0;
+      !record_valid && data_waiting == '0;
 
   // ASSERTIONS
   default clocking @(posedge clk);
@@ -340,14 +384,29 @@ module tev_link_store #(
   assert property (word_valid && word_first |-> assembly_count == '0 || assembly_push)
   else $error("tev_link_store: section starts inside a line");
 
-  assert property (!(word_valid && close_push))
-  else $error("tev_link_store: word and close in one cycle");
+  // A close without data may come with a held word of a waiting header check.
+  assert property (!(word_valid && close_push && close_data))
+  else $error("tev_link_store: word and close with data in one cycle");
 
-  assert property (close_push |-> 32'(pending_count) + 32'(done_count) < QueueDepth)
-  else $error("tev_link_store: close queue overflow");
+  // No close is ever dropped: the record FIFO has room for every slot, and the data
+  // FIFO for the closes with data that can wait at once.
+  assert property (close_push |-> record_in_ready)
+  else $error("tev_link_store: close record dropped");
+
+  assert property (data_valid |-> 32'(data_waiting) + 32'(data_done) < DataDepth)
+  else $error("tev_link_store: close with data dropped");
+
+  assert property (32'(data_waiting) + 32'(data_done) <= 32'(record_level))
+  else $error("tev_link_store: data entry without a close record");
+
+  assert property (word_hold |-> !assembly_push)
+  else $error("tev_link_store: held words written");
 
   assert property (page_grant |-> page_req)
   else $error("tev_link_store: page granted without a request");
+
+  assert property (next_pending && !$past(line_accept) |-> $stable(current_page))
+  else $error("tev_link_store: current page changed before its chain write");
 
   assert property (line_accept && crossing |-> !next_pending)
   else $error("tev_link_store: page crossing before the previous chain write");
@@ -355,10 +414,12 @@ module tev_link_store #(
   assert property (line_accept && !head.first |-> sec_active)
   else $error("tev_link_store: line of no section");
 
-  assert property (sec_complete && mid_len != '0 |-> !line_accept)
+  assert property (sec_complete |-> !line_accept)
   else $error("tev_link_store: section completed while writing its lines");
 
-  assert property (32'(sec_lines) * WordsPerLine < 32'(cap) + WordsPerLine)
+  // The count of a finished section stays until the next one starts, and the cap may
+  // have been lowered since.
+  assert property (sec_active |-> 32'(sec_lines) * WordsPerLine < 32'(cap) + WordsPerLine)
   else $error("tev_link_store: section has more lines than the cap allows");
 
 endmodule

@@ -10,7 +10,8 @@ module tb_link_desc (
 
   import tb_link_rx_pkg::*;
 
-  bit verbose;
+  bit          verbose;
+  int unsigned wait_cycles;  // cycles a close has waited for ready
 
   initial verbose = $test$plusargs("VERBOSE");
 
@@ -118,13 +119,19 @@ module tb_link_desc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       closes_checked = 0;
+      wait_cycles = 0;
       close_ready <= 1'b0;
     end else begin
       if (close_valid && close_ready) begin
         check_close(close);
         closes_checked++;
       end
-      close_ready <= rng_percent(StreamDesc, cfg_desc_ready_percent);
+      // The descriptor store takes a waiting close within cfg_desc_wait_max cycles.
+      if (close_valid && !close_ready) wait_cycles++;
+      else wait_cycles = 0;
+      close_ready <= rng_percent(
+          StreamDesc, cfg_desc_ready_percent
+      ) || wait_cycles >= cfg_desc_wait_max;
     end
   end
 

@@ -28,9 +28,12 @@ module tb_link_driver (
     end
   endtask
 
+  // Events that close without a section are closed by the model as soon as they
+  // reach the head of its queue, also while no word is sent.
   task automatic next_cycle();
     if (at_edge) at_edge = 1'b0;
     else @(negedge clk);
+    model_settle();
   endtask
 
   task automatic idle_cycles(int unsigned count);
@@ -83,6 +86,7 @@ module tb_link_driver (
             if (item.arg > 1) idle_cycles(item.arg - 1);
           end
           ItemTimeout, ItemReject, ItemTimeoutBelow: begin
+            // no_gap leaves out the idle cycles after the flags are set
             idle_cycles(4);
             next_cycle();
             drive_idle();
@@ -90,7 +94,56 @@ module tb_link_driver (
             else if (item.kind == ItemReject) ev_rejected[item.arg] = 1'b1;
             else for (int unsigned index = 0; index < item.arg; index++) ev_timed_out[index] = 1'b1;
             model_settle();
+            if (!item.no_gap) idle_cycles(4);
+          end
+          ItemResetWords: begin
+            // The word driven before the request is parsed in the request cycle. Each
+            // word is modelled one cycle after it is driven, in the cycle it is parsed.
+            bit          pending;
+            logic [15:0] pending_data;
+            bit          pending_ctrl;
             idle_cycles(4);
+            pending = 1'b0;
+            for (int unsigned word = 0; word < item.arg; word++) begin
+              next_cycle();
+              if (word == 1) begin
+                reset_req = 1'b1;
+                model_link_reset();
+              end else begin
+                reset_req = 1'b0;
+              end
+              if (pending) begin
+                if (reset_req || reset_active) model_reset_word(pending_ctrl, pending_data);
+                else model_word(pending_ctrl, 1'b0, pending_data);
+              end
+              pending_ctrl = rng_percent(StreamDriver, 40);
+              pending_data = pending_ctrl ? {4'(rng_range(StreamDriver, 0, 4)), 12'h000} :
+                  16'(rng(StreamDriver));
+              link_in = '0;
+              link_in.valid = 1'b1;
+              link_in.ctrl = pending_ctrl;
+              link_in.data = pending_data;
+              pending = 1'b1;
+            end
+            next_cycle();
+            link_in   = '0;
+            reset_req = 1'b0;
+            if (pending) begin
+              if (reset_active) model_reset_word(pending_ctrl, pending_data);
+              else model_word(pending_ctrl, 1'b0, pending_data);
+            end
+          end
+          ItemWordDeadline: begin
+            next_cycle();
+            link_in.valid = 1'b1;
+            link_in.ctrl = 1'b0;
+            link_in.code_err = 1'b0;
+            link_in.data = item.data;
+            next_cycle();
+            link_in = '0;
+            ev_timed_out[item.arg] = 1'b1;
+            model_settle();
+            model_word(1'b0, 1'b0, item.data);
           end
           ItemReset: begin
             idle_cycles(4);

@@ -4,13 +4,13 @@ module tb_link_exp (
     input  logic               rst_n,
     input  logic               adv,
     output tev_pkg::link_exp_t exp,
-    input  logic               close_taken,  // a close was taken, its slot is free
-    input  tev_pkg::slot_t     close_slot
+    input  logic               close_taken  // a close was taken, its slot is free
 );
 
   import tb_link_rx_pkg::*;
 
-  bit slot_busy[NumSlots];
+  bit          slot_busy    [NumSlots];
+  int unsigned closes_taken;
 
   // EXPECTED EVENT FROM REGISTERED STATE
   always_comb begin
@@ -34,10 +34,13 @@ module tb_link_exp (
   // QUEUE
   // An event enters the queue when a slot is free. A slot is free again once the
   // close of its event has been taken, the earliest the controller could reuse it.
+  // The slot freed is the one the model predicts for that close, not the one the
+  // link reports.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_queued   <= 0;
-      ev_advanced <= 0;
+      ev_queued    <= 0;
+      ev_advanced  <= 0;
+      closes_taken <= 0;
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
       int unsigned free_slot;
@@ -54,7 +57,11 @@ module tb_link_exp (
           free_slot = (slot + ev_queued) % NumSlots;
         end
       end
-      if (close_taken) slot_busy[close_slot] <= 1'b0;
+      if (close_taken) begin
+        if (closes_taken < expected_close.size())
+          slot_busy[expected_close[closes_taken].slot] <= 1'b0;
+        closes_taken <= closes_taken + 1;
+      end
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
         slot_busy[free_slot] <= 1'b1;

@@ -39,6 +39,7 @@ module tb_link_rx;
   sec_close_t                   close;
   logic                         close_ready;
   link_ev_t                     events;
+  fsm_state_t                   fsm;
 
   tev_link_rx u_dut (
       .clk          (clk),
@@ -65,7 +66,8 @@ module tb_link_rx;
       .close_valid  (close_valid),
       .close        (close),
       .close_ready  (close_ready),
-      .events       (events)
+      .events       (events),
+      .fsm          (fsm)
   );
 
   // BUS-FUNCTIONAL MODELS
@@ -89,8 +91,7 @@ module tb_link_rx;
       .rst_n      (rst_n),
       .adv        (adv),
       .exp        (exp),
-      .close_taken(close_valid && close_ready),
-      .close_slot (close.slot)
+      .close_taken(close_valid && close_ready)
   );
 
   tb_link_mem u_mem (
@@ -119,13 +120,14 @@ module tb_link_rx;
   );
 
   // MONITORS
-  int unsigned dut_events                                       [        8];
+  int unsigned dut_events                                                          [        8];
   int unsigned cycle;
   int unsigned adv_count;
-  int unsigned adv_cycle                                        [MaxEvents];
+  int unsigned adv_cycle                                                           [MaxEvents];
   int unsigned outstanding;  // closes decided and not yet taken
   int unsigned max_outstanding;
   int unsigned max_fifo_level;
+  int unsigned wait_cycles;  // cycles with a waiting header check (snapshot bit 3)
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +136,7 @@ module tb_link_rx;
       outstanding = 0;
       max_outstanding = 0;
       max_fifo_level = 0;
+      wait_cycles = 0;
       for (int index = 0; index < 8; index++) dut_events[index] = 0;
     end else begin
       cycle++;
@@ -145,6 +148,7 @@ module tb_link_rx;
       outstanding = outstanding + 32'(adv) - 32'(close_valid && close_ready);
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       if (32'(fifo_level) > max_fifo_level) max_fifo_level = 32'(fifo_level);
+      if (fsm[3]) wait_cycles++;
     end
   end
 
@@ -166,6 +170,26 @@ module tb_link_rx;
         no_gap: no_gap
     };
     items.push_back(item);
+  endfunction
+
+  function automatic void push_item_tight(item_kind_e kind, int unsigned arg);
+    item_t item;
+    item = '{kind: kind, ctrl: 1'b0, code_err: 1'b0, data: '0, arg: arg, no_gap: 1'b1};
+    items.push_back(item);
+  endfunction
+
+  // Header, payload and END pair of an event, every word in the cycle after the last.
+  function automatic void push_section_tight(int unsigned index, int unsigned count, bit with_end);
+    push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[index][23:16]}, 1'b1);
+    push_word(1'b0, 1'b0, ev_evt[index][15:0], 1'b1);
+    push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[index])}, 1'b1);
+    for (int unsigned word = 0; word < count; word++) begin
+      push_word(1'b0, 1'b0, 16'(rng(StreamTest)), 1'b1);
+    end
+    if (with_end) begin
+      push_word(1'b1, 1'b0, EndWord, 1'b1);
+      push_word(1'b1, 1'b0, EndWord, 1'b1);
+    end
   endfunction
 
   function automatic void push_data(logic [15:0] data);
@@ -342,11 +366,13 @@ module tb_link_rx;
     foreach (bunches[index]) void'(define_event(24'hFF_FFF0 + 24'(index), bunches[index], 1'b1));
     foreach (bunches[index]) begin
       if (index % 3 == 2) begin
-        // unreduced sum: a bunch mismatch, data stored
+        // unreduced sum: a bunch mismatch with data stored, or a stray header if the
+        // sum is ORBIT_LEN or more
         push_item(ItemWaitQueued, index);
         push_header_words(ev_evt[index], 16'(bunches[index] + cfg_bc_offset));
         push_payload(9, 0);
         push_end();
+        if (32'(bunches[index]) + cfg_bc_offset >= cfg_orbit_len) push_section(index, 9);
       end else begin
         push_section(index, 9);
       end
@@ -724,7 +750,7 @@ module tb_link_rx;
   // MISSING, the masked event closes with no section and its header counts as stray.
   // A gap after the header keeps a following data or END word out of the cycle in
   // which the masked event closes.
-  task automatic build_ahead_masked();
+  task automatic build_ahead_masked(bit tight);
     bit pattern[] = '{1, 1, 0, 1, 1, 0, 1, 1, 0, 0, 1, 1, 0, 1};
     logic [23:0] evt;
     evt = 24'(rng(StreamTest));
@@ -735,7 +761,12 @@ module tb_link_rx;
     // payload and END pair after the header
     push_item(ItemWaitQueued, 2);
     push_header(2);
-    push_item(ItemQuiet, 2);
+    if (tight) begin
+      push_word(1'b0, 1'b0, 16'h1111, 1'b1);
+      push_word(1'b0, 1'b0, 16'h2222, 1'b1);
+    end else begin
+      push_item(ItemQuiet, 2);
+    end
     push_payload(5, 0);
     push_end();
     push_section(3, 4);
@@ -750,16 +781,175 @@ module tb_link_rx;
     // the event after it is outside the mask too and closes at once
     push_item(ItemWaitQueued, 9);
     push_header(8);
-    push_item(ItemQuiet, 2);
+    if (tight) push_word(1'b1, 1'b0, EndWord, 1'b1);
+    else push_item(ItemQuiet, 2);
     push_payload(2, 0);
     push_end();
     push_section(10, 5);
     // END pair only
     push_item(ItemWaitQueued, 12);
     push_header(12);
-    push_item(ItemQuiet, 2);
+    if (tight) push_word(1'b1, 1'b0, {4'h7, 12'h000}, 1'b1);
+    else push_item(ItemQuiet, 2);
     push_end();
     push_section(13, 2);
+  endtask
+
+  // Events that close without a section (outside the mask, or overdue) at once in
+  // front of the next header: the header must still find its event. Masked events
+  // follow an open section, so they wait behind it; overdue events all pass their
+  // deadline in one cycle. The header comes 0 to 8 cycles later.
+  task automatic build_skip_closes(bit overdue);
+    cfg_cap = 64;
+    for (int unsigned count = 4; count <= 8; count++) begin
+      for (int unsigned gap = 0; gap <= 8; gap++) begin
+        int unsigned base;
+        int unsigned following;
+        int unsigned length;
+        bit          cut;
+        base   = ev_total;
+        length = (count + gap) % 6;
+        cut    = gap % 3 == 2;
+        if (!overdue) begin
+          // open section, then count masked events; eight slots hold six of them
+          if (count > 6) continue;
+          void'(define_event(24'h30_0000 + 24'(base), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+          for (int unsigned index = 0; index < count; index++) begin
+            void'(define_event(24'h30_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                               1'b0));
+          end
+          following =
+              define_event(24'h30_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          push_item(ItemWaitQueued, following);
+          push_header(base);
+          push_payload(3, 0);
+          if (!cut) begin
+            push_end_word();
+            push_word(1'b1, 1'b0, EndWord, 1'b1);
+          end
+        end else begin
+          for (int unsigned index = 0; index < count; index++) begin
+            void'(define_event(24'h30_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                               1'b1));
+          end
+          following =
+              define_event(24'h30_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          if (count < 8) push_item(ItemWaitQueued, following);
+          else push_item(ItemWaitQueued, following - 1);
+          push_item_tight(ItemTimeoutBelow, following);
+          if (count == 8) push_item(ItemWaitQueued, following);
+        end
+        if (gap > 0) push_item(ItemQuiet, gap);
+        push_section_tight(following, length, 1'b1);
+      end
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // A bunch word with bits 15:12 set or a counter of ORBIT_LEN or more never matches.
+  task automatic build_bad_bunch();
+    cfg_orbit_len = 3000;
+    cfg_bc_offset = 100;
+    define_events(10, 0);
+    for (int unsigned index = 0; index < 10; index++) begin
+      logic [15:0] bunch;
+      push_item(ItemWaitQueued, index);
+      case (index % 4)
+        0: bunch = {4'h8, aligned_bc(ev_bc[index])};
+        1: bunch = {4'h1, aligned_bc(ev_bc[index])};
+        2: bunch = 16'(3000 + index);
+        default: bunch = 16'hFFF;
+      endcase
+      push_header_words(ev_evt[index], bunch);
+      push_payload(4, 0);
+      push_end();
+      push_section(index, 5);
+    end
+  endtask
+
+  // Words during a link reset and after it count as stray; the word in the cycle of
+  // the request is discarded too. A data word in the cycle in which the deadline is
+  // seen is not stored.
+  task automatic build_reset_words();
+    cfg_cap = 60;
+    define_events(12, 0);
+    // inside a section
+    push_item(ItemWaitQueued, 1);
+    push_header(0);
+    push_payload(10, 0);
+    push_item(ItemResetWords, 6);
+    push_item(ItemWaitResetDone, 0);
+    push_payload(3, 0);
+    push_end();
+    push_section(1, 4);
+    // inside a header
+    push_item(ItemWaitQueued, 2);
+    push_control(CTRL_HEADER, {4'h0, ev_evt[2][23:16]});
+    push_item(ItemResetWords, 3);
+    push_item(ItemWaitResetDone, 0);
+    push_section(2, 7);
+    // between sections, long burst that outlasts the reset
+    push_item(ItemResetWords, 20);
+    push_item(ItemQuiet, 4);
+    push_end();
+    push_section(3, 2);
+    // deadline with a data word in its cycle
+    for (int unsigned index = 4; index < 8; index++) begin
+      push_item(ItemWaitQueued, index);
+      push_header(index);
+      push_payload(index, 0);
+      push_item(ItemWordDeadline, index);
+      push_payload(2, 0);
+      push_end();
+    end
+    for (int unsigned index = 8; index < 12; index++) push_section(index, 3);
+  endtask
+
+  // Empty sections of eight events back to back, against a slow descriptor store,
+  // with events outside the mask among them.
+  task automatic build_empty_burst();
+    bit pattern[] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 0, 1, 0, 0, 1, 1, 1};
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 5;
+    cfg_desc_wait_max = 30;
+    for (int unsigned group = 0; group < 8; group++) begin
+      foreach (pattern[index]) begin
+        void'(define_event(
+            24'h50_0000 + 24'(ev_total),
+            12'(rng(
+                StreamTest
+            ) % cfg_orbit_len),
+            group % 2 == 0 ? 1'b1 : pattern[index]
+        ));
+      end
+    end
+    for (int unsigned group = 0; group < 16; group++) begin
+      push_item(ItemWaitQueued, group * 8 + 7);
+      for (int unsigned index = group * 8; index < group * 8 + 8; index++) begin
+        if (ev_enabled[index]) push_section_tight(index, 0, 1'b1);
+      end
+    end
+  endtask
+
+  // Sections back to back with many events outside the mask between them, so that
+  // header checks wait while masked events close.
+  task automatic build_random_tight();
+    cfg_cap = 40;
+    cfg_gap_percent = 0;
+    cfg_mem_ready_percent = 80;
+    define_events(300, 45);
+    for (int unsigned index = 0; index < 300; index++) begin
+      int unsigned next_enabled;
+      if (!ev_enabled[index]) continue;
+      next_enabled = index + 1;
+      while (next_enabled < 300 && !ev_enabled[next_enabled]) next_enabled++;
+      push_item(ItemWaitQueued, index);
+      // A section cut by the next HEADER needs that event in the queue with it.
+      push_section_tight(index, rng_range(StreamTest, 0, 9),
+                         next_enabled >= index + 8 || !rng_percent(StreamTest, 15));
+    end
+    push_item(ItemQuiet, 10);
+    push_item(ItemTimeoutBelow, 300);
   endtask
 
   task automatic build_link_reset();
@@ -813,6 +1003,7 @@ module tb_link_rx;
     cfg_mem_ready_percent = 60;
     cfg_mem_stall_max = 12;
     cfg_desc_ready_percent = 8;
+    cfg_desc_wait_max = 6;
     cfg_grant_delay_max = 11;
     cfg_next_ready_percent = 50;
     define_events(400, 0);
@@ -925,6 +1116,7 @@ module tb_link_rx;
     cfg_mem_stall_max      = 8;
     cfg_next_ready_percent = 60;
     cfg_desc_ready_percent = 50;
+    cfg_desc_wait_max      = 1000;
     cfg_grant_delay_max    = 6;
     cfg_initial_release    = MaxEvents;
     ev_total               = 0;
@@ -951,7 +1143,14 @@ module tb_link_rx;
       "dead_link": build_dead_link();
       "reject": build_reject();
       "disabled": build_disabled();
-      "ahead_masked": build_ahead_masked();
+      "ahead_masked": build_ahead_masked(1'b0);
+      "ahead_masked_tight": build_ahead_masked(1'b1);
+      "skip_masked": build_skip_closes(1'b0);
+      "skip_overdue": build_skip_closes(1'b1);
+      "bad_bunch": build_bad_bunch();
+      "reset_words": build_reset_words();
+      "empty_burst": build_empty_burst();
+      "random_tight": build_random_tight();
       "link_reset": build_link_reset();
       "back_to_back": build_back_to_back();
       "mem_stall": build_mem_stall();
@@ -980,12 +1179,14 @@ module tb_link_rx;
       begin
         repeat (watchdog_limit) @(posedge clk);
         fail($sformatf(
-             "watchdog: %0d of %0d items, %0d advances, %0d closes checked of %0d",
+             "watchdog: %0d of %0d items, %0d advances, %0d closes checked of %0d, %0d events queued, link state %0d",
              u_driver.item_index,
              items.size(),
              adv_count,
              closes_checked,
-             expected_close.size()
+             expected_close.size(),
+             ev_queued,
+             fsm
              ));
       end
     join_any
@@ -1029,8 +1230,9 @@ module tb_link_rx;
                ));
       end
     end
-    $display("%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d",
-             test_name, ev_total, cycle, max_outstanding, max_fifo_level);
+    $display(
+        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks",
+        test_name, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles);
     final_report();
   end
 

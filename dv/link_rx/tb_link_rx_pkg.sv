@@ -63,6 +63,7 @@ package tb_link_rx_pkg;
   int unsigned cfg_mem_stall_max;  // longest run of mem_wr_ready low
   int unsigned cfg_next_ready_percent;
   int unsigned cfg_desc_ready_percent;
+  int unsigned cfg_desc_wait_max;  // longest wait of a close for the descriptor store
   int unsigned cfg_grant_delay_max;
   int unsigned cfg_initial_release;  // events that may enter the exp queue at first
 
@@ -236,18 +237,27 @@ package tb_link_rx_pkg;
     bit                 bc_ok;
     bit                 have_expected;
     bit                 have_next;
+    bit                 valid;
     evt = {m_evt_high, m_evt_low};
     index = ev_advanced_model;
     have_expected = index < ev_queued;
     have_next = index + 1 < ev_queued;
-    if (have_expected && m_high_ok && evt == ev_evt[index]) begin
+    // a bunch word with bits 15:12 set or a counter of ORBIT_LEN or more never matches
+    valid = m_high_ok && bc_word[15:12] == 4'h0 && 32'(bc_word[11:0]) < cfg_orbit_len;
+    if (valid && have_expected && evt == ev_evt[index]) begin
       bc_ok = bc_word == {4'h0, aligned_bc(ev_bc[index])};
       model_start_section(!bc_ok);
-    end else if (have_next && m_high_ok && evt == ev_evt[index+1] && bc_word == {4'h0, aligned_bc(
+    end else if (valid && have_next && evt == ev_evt[index+1] && bc_word == {4'h0, aligned_bc(
             ev_bc[index+1]
         )}) begin
       model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
-      model_start_section(1'b0);
+      // The following event may itself close at once: then the header is stray.
+      if (!ev_enabled[index+1] || ev_timed_out[index+1]) begin
+        model_events[tev_pkg::LINK_EV_STRAY]++;
+        m_state = MOut;
+      end else begin
+        model_start_section(1'b0);
+      end
     end else begin
       model_events[tev_pkg::LINK_EV_STRAY]++;
       m_state = MOut;
@@ -283,7 +293,8 @@ package tb_link_rx_pkg;
           m_high_ok = data[11:8] == 4'h0;
           m_state = MHeader1;
         end else if (ctrl) begin
-          model_events[tev_pkg::LINK_EV_STRAY]++;
+          // the abandoned header and the interrupting word
+          model_events[tev_pkg::LINK_EV_STRAY] += 2;
           m_state = MOut;
         end else if (m_state == MHeader1) begin
           m_evt_low = data;
@@ -333,6 +344,12 @@ package tb_link_rx_pkg;
     endcase
   endfunction
 
+  // A word discarded by a link reset: every word but IDLE is stray.
+  function automatic void model_reset_word(bit ctrl, logic [15:0] data);
+    if (ctrl && data[15:12] == tev_pkg::CTRL_IDLE) return;
+    model_events[tev_pkg::LINK_EV_STRAY]++;
+  endfunction
+
   // Link reset: an open section closes with flag RESET, a header in progress is lost.
   function automatic void model_link_reset();
     model_settle();
@@ -352,7 +369,9 @@ package tb_link_rx_pkg;
     ItemWaitQueued,     // wait until event arg is in the exp queue
     ItemWaitResetDone,  // wait for the end of the link reset, next word in its first cycle
     ItemRelease,        // events below arg may enter the exp queue
-    ItemTimeoutBelow    // set the deadline flag of every event below arg at once
+    ItemTimeoutBelow,   // set the deadline flag of every event below arg at once
+    ItemResetWords,     // link reset with words: one before the request, arg - 1 after it
+    ItemWordDeadline    // data word, parsed in the cycle the deadline of event arg is seen
   } item_kind_e;
 
   typedef struct {
