@@ -42,7 +42,8 @@ module tev_bld_fetch #(
     output logic ack_valid,
     output tev_pkg::slot_t ack_slot,
     input logic ack_ready,
-    output logic idle
+    output logic idle,
+    output tev_pkg::fsm_state_t fsm
 );
 
   import tev_pkg::*;
@@ -374,6 +375,7 @@ module tev_bld_fetch #(
   assign ack_slot   = walk_slot_q;
 
   assign idle       = state_q == FetchIdle;
+  assign fsm        = tev_pkg::fsm_state_t'(state_q);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

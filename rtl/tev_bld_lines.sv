@@ -25,7 +25,8 @@ module tev_bld_lines #(
     output logic free_valid,
     output tev_pkg::page_t free_page,
     input logic free_ready,
-    output logic done
+    output logic done,
+    output tev_pkg::fsm_state_t fsm
 );
 
   import tev_pkg::*;
@@ -238,6 +239,18 @@ module tev_bld_lines #(
   assign free_page = free_page_q;
 
   assign done = !active_q && !free_valid_q && (credits_used_q == '0);
+
+  // STATE SNAPSHOT
+  always_comb begin
+    fsm = '0;
+    if (link_busy_q) begin
+      fsm[1:0] = flush ? 2'd3 : 2'd2;
+    end else if (active_q) begin
+      fsm[1:0] = 2'd1;
+    end
+    fsm[2] = (next_q == NextNeed) || (next_q == NextWait);
+    fsm[3] = free_valid_q;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -6,14 +6,14 @@ module tev_bld_pack #(
     input logic clk,
     input logic rst_n,
     input logic hold,  // builder reset: start nothing
-    input logic abort,  // builder reset: cut the fragment
+    input logic abort,  // builder reset: drop the fragment and its read data
     // prepared readout
     input logic prepared,
     input tev_pkg::trig_rec_t record,
     input tev_pkg::trig_status_t record_status,
     input tev_pkg::link_mask_t record_mask,
     input tev_pkg::slot_t record_slot,
-    output logic start,
+    output logic start,  // first word taken by the readout interface
     output logic record_release,
     // descriptors of the running readout
     input tev_pkg::sec_desc_t descs[Cfg.NumLinks],
@@ -29,7 +29,8 @@ module tev_bld_pack #(
     input logic out_ready,
     output logic ack_valid,
     output tev_pkg::slot_t ack_slot,
-    output logic idle
+    output logic idle,
+    output tev_pkg::fsm_state_t fsm
 );
 
   import tev_pkg::*;
@@ -41,7 +42,7 @@ module tev_bld_pack #(
   localparam logic [7:0] HeaderMarker = 8'hA5;
   localparam logic [3:0] FormatVersion = 4'h1;
   localparam logic [31:0] EndPair = {EndWord, EndWord};
-  localparam int unsigned EofAbortBit = 16;  // same place as the abort bit of T0
+  localparam int unsigned AckWaitBit = 3;
 
   typedef logic [HeaderIndexWidth-1:0] header_index_t;
   typedef logic [Cfg.NumLinks-1:0] links_t;
@@ -66,6 +67,7 @@ module tev_bld_pack #(
   link_mask_t    mismatch_q;
   logic          out_valid_q;
   bld_word_t     out_word_q;
+  logic          readout_q;  // command taken, not yet acknowledged
   logic          ack_pending_q;
 
   function automatic link_id_t first_link(links_t links);
@@ -188,26 +190,20 @@ module tev_bld_pack #(
         word.data  = 32'(mismatch_q);
       end
     endcase
-
-    // The word after the one on offer closes the fragment.
-    if (abort && (state_q != PackIdle)) begin
-      word                   = '0;
-      word_valid             = 1'b1;
-      word.eof               = 1'b1;
-      word.data              = 32'(mismatch_q);
-      word.data[EofAbortBit] = 1'b1;
-    end
   end
 
-  assign load = advance && word_valid;
-  assign start = load && (state_q == PackIdle);
-  assign record_release = load && !abort && (state_q == PackHeader) &&
+  // The readout is taken from the command port only when the readout interface
+  // takes its first word. A first word still held here when a builder reset cuts
+  // the fragment is dropped, and its event stays queued.
+  assign load = advance && word_valid && !abort;
+  assign start = out_valid && out_ready && out_word_q.first;
+  assign record_release = load && (state_q == PackHeader) &&
       (header_index_q == header_index_t'(HeaderLinkBase - 1));
 
   // Lines left in the FIFO by a cut fragment are dropped during the reset.
   logic payload_load;
 
-  assign payload_load = load && !abort && (state_q == PackSection) && (words_left_q != '0);
+  assign payload_load = load && (state_q == PackSection) && (words_left_q != '0);
   assign line_pop = abort ? line_valid :
       (payload_load && (upper_q || (words_left_q <= sec_len_t'(2))));
 
@@ -217,10 +213,10 @@ module tev_bld_pack #(
   logic   crc_step;
   links_t entry_links;
 
-  assign section_entry = load && !abort && (state_q == PackHeader) &&
+  assign section_entry = load && (state_q == PackHeader) &&
       (header_index_q == header_index_t'(HeaderWords - 1));
-  assign section_end = load && !abort && (state_q == PackSection) && (words_left_q == '0);
-  assign crc_step = load && !abort && (state_q == PackCrc);
+  assign section_end = load && (state_q == PackSection) && (words_left_q == '0);
+  assign crc_step = load && (state_q == PackCrc);
   assign entry_links = section_entry ? mask_q : remaining_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -234,59 +230,57 @@ module tev_bld_pack #(
       words_left_q   <= '0;
       upper_q        <= 1'b0;
       mismatch_q     <= '0;
+    end else if (abort) begin
+      state_q <= PackIdle;
     end else if (load) begin
-      if (abort) begin
-        state_q <= PackIdle;
-      end else begin
-        unique case (state_q)
-          PackIdle: begin
-            state_q        <= PackHeader;
-            header_index_q <= header_index_t'(1);
-            slot_q         <= record_slot;
-            mask_q         <= record_mask[Cfg.NumLinks-1:0];
-            mismatch_q     <= '0;
-          end
-          PackHeader: begin
-            header_index_q <= header_index_q + 1'b1;
-          end
-          PackSection: begin
-            if (words_left_q != '0) begin
-              words_left_q <= payload_last ? '0 : words_left_q - sec_len_t'(2);
-              upper_q      <= !upper_q;
-            end else begin
-              mismatch_q[link_q] <= section_crc != descs[link_q].crc;
-            end
-          end
-          PackCrc: ;
-          PackEof: begin
-            state_q <= PackIdle;
-          end
-        endcase
-
-        // next section, or the CRC words after the last one
-        if (section_entry || section_end) begin
-          if (entry_links != '0) begin
-            state_q      <= PackSection;
-            link_q       <= first_link(entry_links);
-            remaining_q  <= entry_links & (entry_links - 1'b1);
-            words_left_q <= descs[first_link(entry_links)].len;
-            upper_q      <= 1'b0;
-          end else if (section_end) begin
-            state_q     <= PackCrc;
-            link_q      <= first_link(mask_q);
-            remaining_q <= mask_q & (mask_q - 1'b1);
+      unique case (state_q)
+        PackIdle: begin
+          state_q        <= PackHeader;
+          header_index_q <= header_index_t'(1);
+          slot_q         <= record_slot;
+          mask_q         <= record_mask[Cfg.NumLinks-1:0];
+          mismatch_q     <= '0;
+        end
+        PackHeader: begin
+          header_index_q <= header_index_q + 1'b1;
+        end
+        PackSection: begin
+          if (words_left_q != '0) begin
+            words_left_q <= payload_last ? '0 : words_left_q - sec_len_t'(2);
+            upper_q      <= !upper_q;
           end else begin
-            state_q <= PackEof;
+            mismatch_q[link_q] <= section_crc != descs[link_q].crc;
           end
         end
+        PackCrc: ;
+        PackEof: begin
+          state_q <= PackIdle;
+        end
+      endcase
 
-        if (crc_step) begin
-          if (remaining_q != '0) begin
-            link_q      <= first_link(remaining_q);
-            remaining_q <= remaining_q & (remaining_q - 1'b1);
-          end else begin
-            state_q <= PackEof;
-          end
+      // next section, or the CRC words after the last one
+      if (section_entry || section_end) begin
+        if (entry_links != '0) begin
+          state_q      <= PackSection;
+          link_q       <= first_link(entry_links);
+          remaining_q  <= entry_links & (entry_links - 1'b1);
+          words_left_q <= descs[first_link(entry_links)].len;
+          upper_q      <= 1'b0;
+        end else if (section_end) begin
+          state_q     <= PackCrc;
+          link_q      <= first_link(mask_q);
+          remaining_q <= mask_q & (mask_q - 1'b1);
+        end else begin
+          state_q <= PackEof;
+        end
+      end
+
+      if (crc_step) begin
+        if (remaining_q != '0) begin
+          link_q      <= first_link(remaining_q);
+          remaining_q <= remaining_q & (remaining_q - 1'b1);
+        end else begin
+          state_q <= PackEof;
         end
       end
     end
@@ -305,6 +299,8 @@ module tev_bld_pack #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
+    end else if (abort) begin
+      out_valid_q <= 1'b0;
     end else if (advance) begin
       out_valid_q <= word_valid;
     end
@@ -316,28 +312,45 @@ module tev_bld_pack #(
     end
   end
 
-  assign out_valid = out_valid_q;
+  // The word on offer is withdrawn while a builder reset cuts the fragment.
+  assign out_valid = out_valid_q && !abort;
   assign out_word  = out_word_q;
 
   // ACKNOWLEDGE
-  // The slot goes back once the last word is accepted and every page is returned.
+  // The slot goes back once the last word is accepted, or the fragment is cut, and
+  // every page is returned.
   logic eof_fire;
 
-  assign eof_fire  = out_valid_q && out_ready && out_word_q.eof;
+  assign eof_fire  = out_valid && out_ready && out_word_q.eof;
   assign ack_valid = (eof_fire || ack_pending_q) && lines_done;
   assign ack_slot  = slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      readout_q     <= 1'b0;
       ack_pending_q <= 1'b0;
-    end else if (ack_valid) begin
-      ack_pending_q <= 1'b0;
-    end else if (eof_fire) begin
-      ack_pending_q <= 1'b1;
+    end else begin
+      if (start) begin
+        readout_q <= 1'b1;
+      end else if (ack_valid) begin
+        readout_q <= 1'b0;
+      end
+      if (ack_valid) begin
+        ack_pending_q <= 1'b0;
+      end else if (eof_fire || (abort && readout_q)) begin
+        ack_pending_q <= 1'b1;
+      end
     end
   end
 
-  assign idle = (state_q == PackIdle) && !out_valid_q && !ack_pending_q && (line_level == '0);
+  assign idle = (state_q == PackIdle) && !out_valid_q && !readout_q && (line_level == '0);
+
+  // STATE SNAPSHOT
+  always_comb begin
+    fsm             = '0;
+    fsm[2:0]        = state_q;
+    fsm[AckWaitBit] = ack_pending_q;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -345,7 +358,7 @@ module tev_bld_pack #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_word))
+  assert property (out_valid && !out_ready |=> abort || (out_valid && $stable(out_word)))
   else $error("tev_bld_pack: word dropped or changed before it was accepted");
 
   assert property (rsp_valid |-> fifo_ready)
@@ -354,33 +367,23 @@ module tev_bld_pack #(
   assert property (line_pop |-> line_valid)
   else $error("tev_bld_pack: read-data FIFO underflow");
 
-  assert property (start |-> !out_valid_q || eof_fire)
+  assert property (load && (state_q == PackIdle) |-> !out_valid_q || eof_fire)
   else $error("tev_bld_pack: fragment started before the previous one closed");
+
+  assert property (start |-> (state_q != PackIdle) && !readout_q)
+  else $error("tev_bld_pack: two readouts in progress");
+
+  assert property (ack_valid |-> readout_q)
+  else $error("tev_bld_pack: acknowledge without a readout");
+
+  assert property (ack_pending_q |-> readout_q)
+  else $error("tev_bld_pack: acknowledge pending without a readout");
 
   assert property (out_valid && out_word.first |-> !out_word.eof)
   else $error("tev_bld_pack: first word marked as end of fragment");
 
   assert property ((state_q == PackIdle) && !abort |-> !line_valid)
   else $error("tev_bld_pack: read data outside a fragment");
-
-  // Exactly one acknowledge per fragment.
-  logic open_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q <= 1'b0;
-    end else if (start) begin
-      open_q <= 1'b1;
-    end else if (ack_valid) begin
-      open_q <= 1'b0;
-    end
-  end
-
-  assert property (ack_valid |-> open_q)
-  else $error("tev_bld_pack: acknowledge without a fragment");
-
-  assert property (start |-> !open_q || ack_valid)
-  else $error("tev_bld_pack: two readouts in progress");
 `endif
 
 endmodule

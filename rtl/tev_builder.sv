@@ -11,45 +11,51 @@ module tev_builder #(
     parameter type next_rd_rsp_t = tev_pkg::next_rd_rsp_t,
     parameter type bld_word_t = tev_pkg::bld_word_t
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  logic           reset_req,       // builder reset pulse
-    output logic           reset_active,
-    output logic           idle,            // no command held, no walk, nothing in flight
-    input  logic           cmd_valid,
-    input  bld_cmd_t       cmd,
-    output logic           cmd_ready,
-    output logic           ack_valid,
-    output bld_ack_t       ack,
-    output logic           desc_rd_valid,
-    output desc_rd_req_t   desc_rd,
-    input  logic           desc_rd_ready,
-    input  logic           desc_rsp_valid,
-    input  desc_rd_rsp_t   desc_rsp,
-    output logic           mem_rd_valid,
-    output mem_rd_req_t    mem_rd,
-    input  logic           mem_rd_ready,
-    input  logic           mem_rsp_valid,
-    input  mem_rd_rsp_t    mem_rsp,
-    output logic           next_rd_valid,
-    output next_rd_req_t   next_rd,
-    input  logic           next_rd_ready,
-    input  logic           next_rsp_valid,
-    input  next_rd_rsp_t   next_rsp,
-    output logic           free_valid,
-    output tev_pkg::page_t free_page,
-    input  logic           free_ready,
-    output logic           out_valid,
-    output bld_word_t      out_word,
-    input  logic           out_ready
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                reset_req,       // builder reset pulse
+    output logic                reset_active,
+    output logic                idle,            // no command held, no walk, nothing in flight
+    input  logic                cmd_valid,
+    input  bld_cmd_t            cmd,
+    output logic                cmd_ready,
+    output logic                ack_valid,
+    output bld_ack_t            ack,
+    output logic                desc_rd_valid,
+    output desc_rd_req_t        desc_rd,
+    input  logic                desc_rd_ready,
+    input  logic                desc_rsp_valid,
+    input  desc_rd_rsp_t        desc_rsp,
+    output logic                mem_rd_valid,
+    output mem_rd_req_t         mem_rd,
+    input  logic                mem_rd_ready,
+    input  logic                mem_rsp_valid,
+    input  mem_rd_rsp_t         mem_rsp,
+    output logic                next_rd_valid,
+    output next_rd_req_t        next_rd,
+    input  logic                next_rd_ready,
+    input  logic                next_rsp_valid,
+    input  next_rd_rsp_t        next_rsp,
+    output logic                free_valid,
+    output tev_pkg::page_t      free_page,
+    input  logic                free_ready,
+    output logic                out_valid,
+    output bld_word_t           out_word,
+    input  logic                out_ready,
+    output logic                out_abort,       // cut the open fragment in the readout interface
+    output tev_pkg::fsm_state_t fsm_fetch,
+    output tev_pkg::fsm_state_t fsm_lines,
+    output tev_pkg::fsm_state_t fsm_pack
 );
 
   import tev_pkg::*;
 
   // BUILDER RESET
   // The reset waits for a running discard, cuts the readout in progress and returns
-  // its pages, then drops what was fetched ahead and ends.
+  // its pages, then drops what was fetched ahead and ends. Nothing here waits for
+  // the readout interface, which closes the cut fragment on its own.
   logic reset_active_q;
+  logic out_abort_q;
   logic reset_hold;
   logic reset_done;
   logic fetch_idle;
@@ -63,14 +69,19 @@ module tev_builder #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_active_q <= 1'b0;
-    end else if (reset_req) begin
-      reset_active_q <= 1'b1;
-    end else if (reset_done) begin
-      reset_active_q <= 1'b0;
+      out_abort_q    <= 1'b0;
+    end else begin
+      out_abort_q <= reset_req;
+      if (reset_req) begin
+        reset_active_q <= 1'b1;
+      end else if (reset_done) begin
+        reset_active_q <= 1'b0;
+      end
     end
   end
 
   assign reset_active = reset_active_q;
+  assign out_abort    = out_abort_q;
 
   // EVENT FETCH
   logic                            prepared;
@@ -131,7 +142,8 @@ module tev_builder #(
       .ack_valid     (fetch_ack_valid),
       .ack_slot      (fetch_ack_slot),
       .ack_ready     (fetch_ack_ready),
-      .idle          (fetch_idle)
+      .idle          (fetch_idle),
+      .fsm           (fsm_fetch)
   );
 
   // LINE FETCH
@@ -167,7 +179,8 @@ module tev_builder #(
       .free_valid    (lines_free_valid),
       .free_page     (lines_free_page),
       .free_ready    (lines_free_ready),
-      .done          (lines_done)
+      .done          (lines_done),
+      .fsm           (fsm_lines)
   );
 
   // PACKER
@@ -200,7 +213,8 @@ module tev_builder #(
       .out_ready     (out_ready),
       .ack_valid     (pack_ack_valid),
       .ack_slot      (pack_ack_slot),
-      .idle          (pack_idle)
+      .idle          (pack_idle),
+      .fsm           (fsm_pack)
   );
 
   // NEXT-TABLE PORT
@@ -341,8 +355,11 @@ module tev_builder #(
   assert property (free_valid && !free_ready |=> free_valid && $stable(free_page))
   else $error("tev_builder: page return dropped or changed");
 
-  assert property (out_valid && !out_ready |=> out_valid && $stable(out_word))
+  assert property (out_valid && !out_ready |=> out_abort || (out_valid && $stable(out_word)))
   else $error("tev_builder: word dropped or changed before it was accepted");
+
+  assert property (reset_active_q |-> !out_valid)
+  else $error("tev_builder: word offered during a builder reset");
 
   assert property (next_rsp_valid == next_pipe_valid_q[Cfg.NextReadLatency-1])
   else $error("tev_builder: next response out of step with its read");

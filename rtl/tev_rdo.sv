@@ -4,16 +4,18 @@ module tev_rdo #(
     parameter type bld_word_t = tev_pkg::bld_word_t,
     parameter type rdo_word_t = tev_pkg::rdo_word_t
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      in_valid,
-    input  bld_word_t in_word,
-    output logic      in_ready,
-    output logic      idle,       // nothing queued and between fragments
-    output logic      rdo_valid,
-    output rdo_word_t rdo_word,
-    input  logic      rdo_ready,
-    input  logic      pause
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                in_valid,
+    input  bld_word_t           in_word,
+    output logic                in_ready,
+    output logic                idle,       // nothing queued and between fragments
+    output logic                rdo_valid,
+    output rdo_word_t           rdo_word,
+    input  logic                rdo_ready,
+    input  logic                pause,
+    input  logic                abort,      // close the open fragment after its queued words
+    output tev_pkg::fsm_state_t fsm
 );
 
   import tev_crc_pkg::*;
@@ -21,9 +23,11 @@ module tev_rdo #(
   localparam logic [7:0] TrailerMarker = 8'h5A;
   localparam int unsigned EofAbortBit = 16;  // abort flag of the end-of-fragment word
   localparam int unsigned TrailerWords = 3;
+  localparam int unsigned PauseHoldBit = 3;
 
   typedef enum logic [1:0] {
     TrailerNone,
+    TrailerCount,  // T0 of an aborted fragment
     TrailerMask,
     TrailerCrc
   } trailer_e;
@@ -40,9 +44,11 @@ module tev_rdo #(
   logic                       fifo_ready;
   logic                       push_fire;
   logic                       in_fire;
+  logic                [15:0] trailer_count;
 
-  assign in_ready = fifo_ready && (trailer_q == TrailerNone);
-  assign in_fire  = in_valid && in_ready;
+  assign in_ready      = fifo_ready && (trailer_q == TrailerNone);
+  assign in_fire       = in_valid && in_ready;
+  assign trailer_count = count_q + 16'(TrailerWords);
 
   always_comb begin
     push_valid = 1'b0;
@@ -51,13 +57,15 @@ module tev_rdo #(
       TrailerNone: begin
         push_valid = in_fire;
         if (in_word.eof) begin
-          push_word.data = {
-            TrailerMarker, 7'h00, in_word.data[EofAbortBit], count_q + 16'(TrailerWords)
-          };
+          push_word.data = {TrailerMarker, 7'h00, in_word.data[EofAbortBit], trailer_count};
         end else begin
           push_word.data  = in_word.data;
           push_word.first = in_word.first;
         end
+      end
+      TrailerCount: begin
+        push_valid     = 1'b1;
+        push_word.data = {TrailerMarker, 7'h00, 1'b1, trailer_count};
       end
       TrailerMask: begin
         push_valid     = 1'b1;
@@ -73,29 +81,47 @@ module tev_rdo #(
 
   assign push_fire = push_valid && fifo_ready;
 
+  // ABORT
+  // A word taken in the abort cycle is queued ahead of the trailer, and a first word
+  // taken then opens a fragment that the abort closes at once. An end-of-fragment
+  // word taken then, or a trailer already under way, leaves nothing to close.
+  logic abort_take;
+  logic open_now;
+
+  assign open_now   = open_q || (in_fire && in_word.first);
+  assign abort_take = abort && (trailer_q == TrailerNone) && open_now && !(in_fire && in_word.eof);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trailer_q <= TrailerNone;
       open_q    <= 1'b0;
       count_q   <= '0;
       mask_q    <= '0;
-    end else if (push_fire) begin
-      count_q <= push_word.first ? 16'd1 : count_q + 1'b1;
-      unique case (trailer_q)
-        TrailerNone: begin
-          if (in_word.eof) begin
-            trailer_q <= TrailerMask;
-            mask_q    <= in_word.data[11:0];
-          end else if (in_word.first) begin
-            open_q <= 1'b1;
+    end else begin
+      if (push_fire) begin
+        count_q <= push_word.first ? 16'd1 : count_q + 1'b1;
+        unique case (trailer_q)
+          TrailerNone: begin
+            if (in_word.eof) begin
+              trailer_q <= TrailerMask;
+              mask_q    <= in_word.data[11:0];
+            end else if (in_word.first) begin
+              open_q <= 1'b1;
+            end
           end
-        end
-        TrailerMask: trailer_q <= TrailerCrc;
-        TrailerCrc: begin
-          trailer_q <= TrailerNone;
-          open_q    <= 1'b0;
-        end
-      endcase
+          TrailerCount: trailer_q <= TrailerMask;
+          TrailerMask:  trailer_q <= TrailerCrc;
+          TrailerCrc: begin
+            trailer_q <= TrailerNone;
+            open_q    <= 1'b0;
+          end
+        endcase
+      end
+
+      if (abort_take) begin
+        trailer_q <= TrailerCount;
+        mask_q    <= '0;
+      end
     end
   end
 
@@ -131,9 +157,11 @@ module tev_rdo #(
   // Pause is registered so that rdo_valid comes from flops only. A first word is
   // offered only while the registered pause is low, and once offered it stays.
   logic pause_q;
+  logic pause_hold;
 
-  assign rdo_valid = fifo_valid && (!head.first || !pause_q || offered_q);
-  assign rdo_word  = head;
+  assign pause_hold = fifo_valid && head.first && pause_q && !offered_q;
+  assign rdo_valid  = fifo_valid && !pause_hold;
+  assign rdo_word   = head;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,13 +175,26 @@ module tev_rdo #(
 
   assign idle = !open_q && (trailer_q == TrailerNone) && (fifo_level == '0);
 
+  // STATE SNAPSHOT
+  always_comb begin
+    fsm = '0;
+    unique case (trailer_q)
+      TrailerNone:  fsm[2:0] = open_q ? 3'd1 : 3'd0;
+      TrailerCount: fsm[2:0] = 3'd2;
+      TrailerMask:  fsm[2:0] = 3'd3;
+      TrailerCrc:   fsm[2:0] = 3'd4;
+    endcase
+    fsm[PauseHoldBit] = pause_hold;
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  assert property (in_valid && !in_ready |=> in_valid && $stable(in_word))
+  // The source drops the words of a cut fragment from the cycle after the abort.
+  assert property (in_valid && !in_ready && !abort |=> abort || (in_valid && $stable(in_word)))
   else $error("tev_rdo: builder word dropped or changed before it was accepted");
 
   assert property (rdo_valid && !rdo_ready |=> rdo_valid && $stable(rdo_word))
@@ -167,6 +208,12 @@ module tev_rdo #(
 
   assert property (rdo_valid && rdo_word.first && pause_q |-> offered_q)
   else $error("tev_rdo: fragment started during pause");
+
+  assert property (abort_take |=> trailer_q == TrailerCount)
+  else $error("tev_rdo: abort did not start the trailer");
+
+  assert property (trailer_q != TrailerNone |-> open_q)
+  else $error("tev_rdo: trailer outside a fragment");
 
   // first and last pair up on the stream
   logic stream_open_q;

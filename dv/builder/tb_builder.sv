@@ -26,7 +26,9 @@ module tb_builder;
 
   // CLOCK AND DUT SIGNALS
   logic         clk = 1'b0;
-  logic         rst_n;
+  logic         rst_n;  // power-on reset of both units
+  logic         core_rst_n;  // run clear, builder only
+  logic         bld_rst_n;  // builder: both resets
   logic         reset_req;
   logic         reset_active;
   logic         bld_idle;
@@ -61,14 +63,22 @@ module tb_builder;
   rdo_word_t    rdo_word;
   logic         rdo_ready;
   logic         pause;
+  logic         out_abort;
+  logic         clear_abort;  // readout abort of a run clear
+  fsm_state_t   fsm_fetch;
+  fsm_state_t   fsm_lines;
+  fsm_state_t   fsm_pack;
+  fsm_state_t   fsm_rdo;
 
   always #5 clk = ~clk;
+
+
 
   tev_builder #(
       .Cfg(Cfg)
   ) u_builder (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (bld_rst_n),
       .reset_req     (reset_req),
       .reset_active  (reset_active),
       .idle          (bld_idle),
@@ -97,7 +107,11 @@ module tb_builder;
       .free_ready    (free_ready),
       .out_valid     (out_valid),
       .out_word      (out_word),
-      .out_ready     (out_ready)
+      .out_ready     (out_ready),
+      .out_abort     (out_abort),
+      .fsm_fetch     (fsm_fetch),
+      .fsm_lines     (fsm_lines),
+      .fsm_pack      (fsm_pack)
   );
 
   tev_rdo #(
@@ -112,7 +126,9 @@ module tb_builder;
       .rdo_valid(rdo_valid),
       .rdo_word (rdo_word),
       .rdo_ready(rdo_ready),
-      .pause    (pause)
+      .pause    (pause),
+      .abort    (out_abort || clear_abort),
+      .fsm      (fsm_rdo)
   );
 
   // TEST STATE
@@ -142,12 +158,23 @@ module tb_builder;
   int ready_sink_pct;
   bit sink_hold;
   bit pause_random;
+  bit pause_hold;
   int pause_on_min;
   int pause_on_max;
   int pause_off_min;
   int pause_off_max;
   bit mec_gate;
   bit measure_util;
+  // Slowest grants of the ports at the top level, in cycles of waiting: the
+  // descriptor store serves a read that has waited four cycles, the next table
+  // grants round robin among thirteen requesters. Zero keeps the random ready.
+  int wait_desc;
+  int wait_next;
+  int wait_mem;
+  int pending_desc;
+  int pending_next;
+  int pending_mem;
+  bit check_reset_bound;
 
   // Loop bounds kept in variables so that the simulator does not unroll the loops of
   // the models at every call site.
@@ -168,7 +195,6 @@ module tb_builder;
   crc_t ev_crc[MaxEvents][NumLinks];
   int ev_npages[MaxEvents][NumLinks];
   int ev_page[MaxEvents][NumLinks][MaxSecPages];
-  int ev_end_pos[MaxEvents][NumLinks];
   link_mask_t ev_mismatch[MaxEvents];
   int ev_pages_total[MaxEvents];
   int ev_pages_freed[MaxEvents];
@@ -223,6 +249,14 @@ module tb_builder;
   longint util_words;
   bit util_started;
   longint reset_end_cycle;
+  longint reset_req_cycle;
+  int reset_pages;  // pages of the events in the builder at the reset
+  bit reset_active_seen;
+  longint reset_longest;
+
+  // Builder reset bound of the specification
+  localparam int ResetBoundBase = 200;
+  localparam int ResetBoundPerPage = 20;
 
   // UTILITIES
   function automatic int urand(int range);
@@ -232,6 +266,16 @@ module tb_builder;
 
   function automatic bit chance(int percent);
     return urand(100) < percent;
+  endfunction
+
+  // Ready for the next cycle: after exactly `wait_cycles` cycles of a pending request
+  // when the wait is set, else at random.
+  function automatic logic port_ready(logic valid, logic ready, int wait_cycles, int percent,
+                                      ref int pending);
+    if (wait_cycles == 0) return chance(percent);
+    if (valid && !ready) pending++;
+    else pending = 0;
+    return pending >= wait_cycles;
   endfunction
 
   function automatic void fail(string reason);
@@ -285,7 +329,6 @@ module tb_builder;
         for (int index = 0; index < len; index += 2) begin
           words.push_back({(index + 1 < len) ? half[index+1] : 16'h0000, half[index]});
         end
-        ev_end_pos[event_id][link] = words.size();
         words.push_back(EndPair);
       end
     end
@@ -475,6 +518,41 @@ module tb_builder;
     mem_burst_hold = 1'b0;
     sink_offered = 1'b0;
     quiet_after_abort = 1'b0;
+    pending_desc = 0;
+    pending_next = 0;
+    pending_mem = 0;
+    reset_active_seen = 1'b0;
+  endfunction
+
+  // MODEL RESET (run clear)
+  // The builder side starts over. Readouts already taken keep their place in the
+  // stream, because the readout interface closes the open fragment.
+  function automatic void models_core_reset();
+    for (int event_id = 0; event_id < ev_count; event_id++) begin
+      if (ev_state[event_id] == EvCreated) begin
+        ev_state[event_id] = EvAbandoned;
+        exp_used[event_id%Ring] = 1'b0;
+      end else if (ev_state[event_id] == EvTaken) begin
+        ev_state[event_id] = EvAbandoned;
+        ev_reset_hit[event_id] = 1'b1;
+      end
+    end
+    pool.delete();
+    for (int page = 0; page < NumPages; page++) begin
+      page_owner[page] = -1;
+      pool.push_back(page);
+    end
+    for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
+    mec_queue.delete();
+    builder_eofs = readouts_taken;
+    for (int stage = 0; stage < DescLatency; stage++) desc_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < MemLatency; stage++) mem_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < NextLatency; stage++) next_pipe_valid[stage] = 1'b0;
+    mem_burst_hold = 1'b0;
+    pending_desc = 0;
+    pending_next = 0;
+    pending_mem = 0;
+    reset_active_seen = 1'b0;
   endfunction
 
   // FRAGMENT CHECK
@@ -495,7 +573,6 @@ module tb_builder;
     if (count >= 4 && sink_words[count-3][31:24] == TrailerMarker &&
         sink_words[count-3][AbortBit]) begin
       int prefix;
-      link_mask_t mask;
       logic [31:0] words[$];
       prefix = count - TrailerWords;
       if (!ev_reset_hit[event_id]) begin
@@ -517,19 +594,12 @@ module tb_builder;
           return;
         end
       end
-      mask = '0;
-      for (int link = 0; link < link_count; link++) begin
-        if (ev_mask[event_id][link] && ev_end_pos[event_id][link] < prefix) begin
-          mask[link] = ev_mismatch[event_id][link];
-        end
-      end
       words = sink_words;
       if (sink_words[count-3] !== {TrailerMarker, 7'h00, 1'b1, 16'(count)}) begin
         fail($sformatf("event %0d abort T0 %08h", event_id, sink_words[count-3]));
       end
-      if (sink_words[count-2] !== {20'h0, mask}) begin
-        fail($sformatf(
-             "event %0d abort T1 %08h, expected mask %03h", event_id, sink_words[count-2], mask));
+      if (sink_words[count-2] !== 32'h0) begin
+        fail($sformatf("event %0d abort T1 %08h, expected zero", event_id, sink_words[count-2]));
       end
       if (sink_words[count-1] !== crc_of_words(words, count - 1)) begin
         fail($sformatf("event %0d abort fragment CRC %08h", event_id, sink_words[count-1]));
@@ -593,11 +663,16 @@ module tb_builder;
 
     // builder reset marks the events it can touch
     if (reset_req) begin
+      reset_pages = 0;
       for (int slot = 0; slot < slot_count; slot++) begin
         if (slot_event[slot] >= 0 && ev_state[slot_event[slot]] == EvTaken) begin
           ev_reset_hit[slot_event[slot]] = 1'b1;
+          reset_pages += ev_pages_total[slot_event[slot]];
         end
       end
+      // the readout in progress is cut, its fragment closed by the readout interface
+      builder_eofs = readouts_taken;
+      reset_req_cycle = cycle;
     end
 
     // acknowledges
@@ -636,6 +711,30 @@ module tb_builder;
       end
     end
 
+    // builder reset end: every event it touched acknowledged with all its pages
+    if (reset_active_seen && !reset_active) begin
+      longint duration;
+      longint bound;
+      duration = cycle - reset_req_cycle;
+      bound = longint'(ResetBoundBase + ResetBoundPerPage * reset_pages);
+      if (duration > reset_longest) reset_longest = duration;
+      if (check_reset_bound) begin
+        $display("[%0d] builder reset took %0d cycles with %0d pages, bound %0d", cycle, duration,
+                 reset_pages, bound);
+        if (duration > bound) begin
+          fail($sformatf("builder reset took %0d cycles with %0d pages", duration, reset_pages));
+        end
+      end
+      for (int slot = 0; slot < slot_count; slot++) begin
+        if (slot_event[slot] >= 0 && ev_state[slot_event[slot]] == EvTaken &&
+            ev_reset_hit[slot_event[slot]]) begin
+          fail($sformatf(
+               "event %0d not acknowledged by the end of the builder reset", slot_event[slot]));
+        end
+      end
+    end
+    reset_active_seen = reset_active;
+
     // descriptor store
     for (int stage = DescLatency - 1; stage > 0; stage--) begin
       desc_pipe_valid[stage] = desc_pipe_valid[stage-1];
@@ -659,7 +758,9 @@ module tb_builder;
     end
     desc_rsp_valid <= desc_pipe_valid[DescLatency-1];
     desc_rsp <= desc_pipe_valid[DescLatency-1] ? desc_pipe_data[DescLatency-1] : desc_rd_rsp_t'('x);
-    desc_rd_ready <= chance(ready_desc_pct);
+    desc_rd_ready <= port_ready(
+        desc_rd_valid, desc_rd_ready, wait_desc, ready_desc_pct, pending_desc
+    );
 
     // event memory
     for (int stage = MemLatency - 1; stage > 0; stage--) begin
@@ -691,7 +792,9 @@ module tb_builder;
     // in burst mode the lines after a granted one keep the bank, as at the arbiter
     mem_burst_hold = mem_burst_mode && mem_rd_valid && mem_rd_ready &&
         ((int'(mem_rd.line) % Cfg.ReadBurst) != Cfg.ReadBurst - 1);
-    mem_rd_ready <= mem_burst_hold || chance(ready_mem_pct);
+    mem_rd_ready <= (wait_mem == 0) && mem_burst_hold || port_ready(
+        mem_rd_valid, mem_rd_ready, wait_mem, ready_mem_pct, pending_mem
+    );
 
     // next table
     for (int stage = NextLatency - 1; stage > 0; stage--) begin
@@ -714,7 +817,9 @@ module tb_builder;
     end
     next_rsp_valid <= next_pipe_valid[NextLatency-1];
     next_rsp <= next_pipe_valid[NextLatency-1] ? next_pipe_data[NextLatency-1] : next_rd_rsp_t'('x);
-    next_rd_ready <= chance(ready_next_pct);
+    next_rd_ready <= port_ready(
+        next_rd_valid, next_rd_ready, wait_next, ready_next_pct, pending_next
+    );
 
     // page returns
     if (free_valid && free_ready) begin
@@ -786,7 +891,7 @@ module tb_builder;
         pause <= !pause;
       end
     end else begin
-      pause <= 1'b0;
+      pause <= pause_hold;
     end
     if (pause) pause_cycles++;
 
@@ -819,13 +924,36 @@ module tb_builder;
     if (!rst_n) begin
       if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
           out_valid || rdo_valid || reset_active) begin
-        fail("a port is active during rst_n");
+        fail($sformatf(
+             "a port is active during rst_n %b",
+             {
+               desc_rd_valid,
+               mem_rd_valid,
+               next_rd_valid,
+               free_valid,
+               ack_valid,
+               out_valid,
+               rdo_valid,
+               reset_active,
+               bld_rst_n
+             }
+             ));
       end
       models_reset();
       desc_rsp_valid <= 1'b0;
       mem_rsp_valid  <= 1'b0;
       next_rsp_valid <= 1'b0;
       mec_step();
+    end else if (!core_rst_n) begin
+      if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
+          out_valid || out_abort || reset_active) begin
+        fail("a builder port is active during the run clear");
+      end
+      models_core_reset();
+      model_step();
+      desc_rsp_valid <= 1'b0;
+      mem_rsp_valid  <= 1'b0;
+      next_rsp_valid <= 1'b0;
     end else begin
       model_step();
     end
@@ -864,29 +992,40 @@ module tb_builder;
   endtask
 
   function automatic void default_knobs();
-    gen_remaining   = 0;
-    gen_discard_pct = 0;
-    gen_force_op    = -1;
-    gen_len_min     = 1;
-    gen_len_max     = 300;
-    gen_zero_pct    = 0;
-    gen_mask_pct    = 100;
-    gen_corrupt_pct = 0;
-    gen_garbage_pad = 1'b0;
-    ready_desc_pct  = 100;
-    ready_mem_pct   = 100;
-    mem_burst_mode  = 1'b0;
-    ready_next_pct  = 100;
-    ready_free_pct  = 100;
-    ready_sink_pct  = 100;
-    sink_hold       = 1'b0;
-    pause_random    = 1'b0;
-    pause_on_min    = 0;
-    pause_on_max    = 0;
-    pause_off_min   = 0;
-    pause_off_max   = 0;
-    mec_gate        = 1'b0;
-    measure_util    = 1'b0;
+    gen_remaining     = 0;
+    gen_discard_pct   = 0;
+    gen_force_op      = -1;
+    gen_len_min       = 1;
+    gen_len_max       = 300;
+    gen_zero_pct      = 0;
+    gen_mask_pct      = 100;
+    gen_corrupt_pct   = 0;
+    gen_garbage_pad   = 1'b0;
+    ready_desc_pct    = 100;
+    ready_mem_pct     = 100;
+    mem_burst_mode    = 1'b0;
+    ready_next_pct    = 100;
+    ready_free_pct    = 100;
+    ready_sink_pct    = 100;
+    sink_hold         = 1'b0;
+    pause_random      = 1'b0;
+    pause_hold        = 1'b0;
+    pause_on_min      = 0;
+    pause_on_max      = 0;
+    pause_off_min     = 0;
+    pause_off_max     = 0;
+    mec_gate          = 1'b0;
+    measure_util      = 1'b0;
+    wait_desc         = 0;
+    wait_next         = 0;
+    wait_mem          = 0;
+    check_reset_bound = 1'b0;
+  endfunction
+
+  function automatic void slowest_ports();
+    wait_desc = 4;
+    wait_next = 12;
+    wait_mem  = 12;
   endfunction
 
   function automatic void random_ports(int percent);
@@ -1119,10 +1258,14 @@ module tb_builder;
     if (fragments_ok != 4) fail("readouts behind the reset not sent");
   endtask
 
-  // A command arrives in the first cycle after the builder leaves reset.
+  // A command arrives in the first cycle after the builder leaves reset. The reset
+  // of an idle builder always takes the same time, measured in the first round and
+  // used to time the offer in rounds 2 and 3.
   task automatic run_reset_first_cycle();
     int lens[NumLinks];
     int event_id;
+    int idle_reset_edges;
+    idle_reset_edges = 0;
     for (int round = 0; round < 8; round++) begin
       int op;
       op = (round % 2 == 1) ? OpReadout : OpDiscard;
@@ -1135,19 +1278,23 @@ module tb_builder;
       end
       mec_gate = 1'b1;
       builder_reset();
-      // the command is offered during the reset or in the first cycle after it
-      if (round % 4 < 2) begin
-        event_id = create_event(op, '1, lens, 1'b0);
-        mec_gate = 1'b0;
-        wait_reset_end();
-        reset_end_cycle = cycle;
-      end else begin
-        // peek at the reset end only to time the stimulus
-        while (!u_builder.reset_done) @(negedge clk);
+      if (round == 2 || round == 3) begin
+        // offered so that it first shows in the first cycle after the reset
+        wait_cycles(idle_reset_edges - 1);
+        if (!reset_active) fail("idle builder reset shorter than in round 0");
         event_id = create_event(op, '1, lens, 1'b0);
         mec_gate = 1'b0;
         @(negedge clk);
-        if (reset_active) fail("reset still active");
+        if (reset_active) fail("idle builder reset longer than in round 0");
+        reset_end_cycle = cycle;
+      end else begin
+        // offered during the reset
+        event_id = create_event(op, '1, lens, 1'b0);
+        mec_gate = 1'b0;
+        while (reset_active) begin
+          @(negedge clk);
+          if (round == 0) idle_reset_edges++;
+        end
         reset_end_cycle = cycle;
       end
       wait_done();
@@ -1173,6 +1320,7 @@ module tb_builder;
       wait_cycles(500 + urand(4000));
       #3;
       rst_n = 1'b0;
+      bld_rst_n = 1'b0;
       gen_remaining = 0;
       wait_cycles(3);
       // a command waits at the port from the last cycle of the reset
@@ -1181,6 +1329,7 @@ module tb_builder;
       @(posedge clk);
       #1;
       rst_n = 1'b1;
+      bld_rst_n = 1'b1;
       release_cycle = cycle;
       event_id = ev_count - 1;
       gen_force_op = -1;
@@ -1195,6 +1344,118 @@ module tb_builder;
     end
     gen_remaining = 10;
     wait_done();
+  endtask
+
+  // Builder reset while the DAQ holds rdo_ready low, or pause high, with a discard
+  // walk running and a readout queued behind. The ports answer as slowly as at the
+  // top level. The reset must end within the bound without the DAQ, and the cut
+  // fragment must close with an abort trailer once the DAQ takes words again.
+  task automatic run_reset_stall(bit use_pause);
+    int lens[NumLinks];
+    int cut_id;
+    int discard_id;
+    int behind_id;
+    int aborted_before;
+    int ok_before;
+    slowest_ports();
+    check_reset_bound = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      aborted_before = fragments_aborted;
+      ok_before = fragments_ok;
+      if (use_pause) begin
+        pause_hold = 1'b1;
+        wait_cycles(3);
+      end
+      for (int link = 0; link < link_count; link++) lens[link] = 1536 + urand(513);
+      cut_id = create_event(OpReadout, '1, lens, 1'b0);
+      for (int link = 0; link < link_count; link++) lens[link] = 1536 + urand(513);
+      discard_id = create_event(OpDiscard, '1, lens, 1'b0);
+      for (int link = 0; link < link_count; link++) lens[link] = urand(200);
+      behind_id = create_event(OpReadout, link_mask_t'($urandom()), lens, 1'b0);
+      if (cut_id < 0 || discard_id < 0 || behind_id < 0) begin
+        fail("events not created");
+        return;
+      end
+      do @(negedge clk); while (ev_state[cut_id] != EvTaken);
+      if (!use_pause) begin
+        // the fragment starts on the stream, then the DAQ stops taking words
+        do @(negedge clk); while (sink_words.size() < 5 + urand(40));
+        sink_hold = 1'b1;
+      end
+      do @(negedge clk); while (ev_state[discard_id] != EvTaken);
+      wait_cycles(100 + urand(400));
+      if (ev_state[discard_id] != EvTaken) fail("discard walk ended before the reset");
+      if (!out_valid || out_ready) fail("builder not held by the readout interface");
+      if (use_pause && fsm_rdo != 4'd9) begin
+        fail($sformatf("readout state %0d, expected 9 (open, first word held)", fsm_rdo));
+      end
+      if (!use_pause && fsm_pack != 4'd1 && fsm_pack != 4'd2) begin
+        fail($sformatf("packer state %0d, expected 1 or 2 (header or section)", fsm_pack));
+      end
+      builder_reset();
+      wait_reset_end();
+      if (ev_state[cut_id] != EvDone || ev_state[discard_id] != EvDone) begin
+        fail("builder reset ended before its acknowledges");
+      end
+      if (ev_state[behind_id] != EvCreated) fail("readout behind the reset taken");
+      if (fsm_fetch != 4'd0 || fsm_lines != 4'd0 || fsm_pack != 4'd0) begin
+        fail($sformatf("builder states %0d %0d %0d after the reset", fsm_fetch, fsm_lines, fsm_pack
+             ));
+      end
+      if (use_pause && fsm_rdo != 4'd10) begin
+        fail($sformatf("readout state %0d, expected 10 (abort trailer, first word held)", fsm_rdo));
+      end
+      // the DAQ still holds the stream
+      wait_cycles(200);
+      if (fragments_aborted != aborted_before) fail("abort trailer sent while the DAQ held it");
+      if (use_pause) begin
+        if (sink_words.size() != 0) fail("words sent during pause");
+        pause_hold = 1'b0;
+      end else begin
+        sink_hold = 1'b0;
+      end
+      wait_done();
+      if (fragments_aborted != aborted_before + 1) fail("cut fragment not closed");
+      if (fragments_ok != ok_before + 1) fail("readout behind the reset not sent");
+    end
+    $display("longest builder reset %0d cycles", reset_longest);
+  endtask
+
+  // Run clear: the readout interface is told to abort in the cycle before the
+  // builder enters reset, as the recovery controller does, at random points of a
+  // mixed stream with pause and backpressure.
+  task automatic run_run_clear();
+    gen_len_min     = 0;
+    gen_len_max     = 900;
+    gen_zero_pct    = 5;
+    gen_mask_pct    = 85;
+    gen_discard_pct = 30;
+    random_ports(75);
+    mem_burst_mode = 1'b1;
+    pause_random   = 1'b1;
+    pause_on_min   = 50;
+    pause_on_max   = 1500;
+    pause_off_min  = 500;
+    pause_off_max  = 3000;
+    for (int round = 0; round < 16; round++) begin
+      gen_remaining = 6;
+      wait_cycles(200 + urand(3000));
+      gen_remaining = 0;
+      clear_abort   = 1'b1;
+      @(posedge clk);
+      #1;
+      clear_abort = 1'b0;
+      core_rst_n  = 1'b0;
+      bld_rst_n   = 1'b0;
+      wait_cycles(3);
+      @(posedge clk);
+      #1;
+      core_rst_n = 1'b1;
+      bld_rst_n  = 1'b1;
+    end
+    wait_done();
+    $display("fragments cut by a run clear %0d", fragments_aborted);
+    if (fragments_aborted == 0) fail("no fragment was cut by a run clear");
   endtask
 
   task automatic run_random();
@@ -1258,11 +1519,20 @@ module tb_builder;
     desc_rsp = '0;
     mem_rsp = '0;
     next_rsp = '0;
+    // a falling edge after time zero, so that every flop with reset takes it
+    rst_n = 1'b1;
+    bld_rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
+    bld_rst_n = 1'b0;
+    core_rst_n = 1'b1;
+    clear_abort = 1'b0;
+    reset_longest = 0;
     models_reset();
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    bld_rst_n = 1'b1;
 
     case (test_kind)
       "single": run_single();
@@ -1277,6 +1547,9 @@ module tb_builder;
       "reset_first_cycle": run_reset_first_cycle();
       "rst_mid_stream": run_rst_mid_stream();
       "random": run_random();
+      "reset_stall_ready": run_reset_stall(1'b0);
+      "reset_stall_pause": run_reset_stall(1'b1);
+      "run_clear": run_run_clear();
       default: fail($sformatf("unknown test %s", test_kind));
     endcase
     final_checks();
