@@ -112,7 +112,8 @@ module tev_counters #(
   saturating_t [NumSaturating-1:0] saturating_count;
 
   for (genvar code = 0; code < tev_pkg::NumViolCodes; code++) begin : g_viol
-    assign saturating_increment[code] = viol_valid && viol_code == 4'(unsigned'(code));
+    localparam bit Used = code > int'(tev_pkg::VIOL_NONE) && code <= int'(tev_pkg::VIOL_BAD_TYPE);
+    assign saturating_increment[code] = Used && viol_valid && viol_code == 4'(unsigned'(code));
     assign viol_count[code] = saturating_count[code];
   end
 
@@ -124,14 +125,21 @@ module tev_counters #(
     end
   end
 
+  // Code 0 is no violation and codes past BAD_TYPE are never reported, so their
+  // counters read zero without flops.
   for (genvar index = 0; index < NumSaturating; index++) begin : g_saturating
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        saturating_count[index] <= '0;
-      end else if (clear) begin
-        saturating_count[index] <= '0;
-      end else if (saturating_increment[index] && saturating_count[index] != SaturatingMax) begin
-        saturating_count[index] <= saturating_count[index] + 1'b1;
+    if (index == int'(tev_pkg::VIOL_NONE)
+        || (index > int'(tev_pkg::VIOL_BAD_TYPE) && index < tev_pkg::NumViolCodes)) begin : g_unused
+      assign saturating_count[index] = '0;
+    end else begin : g_count
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          saturating_count[index] <= '0;
+        end else if (clear) begin
+          saturating_count[index] <= '0;
+        end else if (saturating_increment[index] && saturating_count[index] != SaturatingMax) begin
+          saturating_count[index] <= saturating_count[index] + 1'b1;
+        end
       end
     end
   end

@@ -1,9 +1,11 @@
-// APB4 register file: configuration, commands, status, counters and interrupt.
+// APB4 register file: configuration, commands, status, counters, snapshots and interrupt.
 module tev_regs #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type apb_req_t = tev_pkg::apb_req_t,
     parameter type apb_rsp_t = tev_pkg::apb_rsp_t,
-    parameter type viol_rpt_t = tev_pkg::viol_rpt_t
+    parameter type log_t = tev_pkg::trig_log_t,
+    parameter type win_req_t = tev_pkg::win_req_t,
+    parameter type win_rsp_t = tev_pkg::win_rsp_t
 ) (
     input  logic               clk,
     // rst_n also disables the assertions, which Verilator counts as a synchronous use
@@ -13,14 +15,28 @@ module tev_regs #(
     input  apb_req_t           apb_req,
     output apb_rsp_t           apb_rsp,
     output tev_pkg::tev_ctl_t  ctl,
-    output tev_pkg::tev_cmd_t  cmd,                       // one-cycle pulses
+    output tev_pkg::tev_cmd_t  cmd,                              // one-cycle pulses
+    input  tev_pkg::tev_rcv_t  rcv,
     input  tev_pkg::tev_stat_t stat,
-    input  logic               viol_valid,
+    input  logic               log_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  viol_rpt_t          viol,                      // only the code is counted here
+    input  log_t               log,                              // only the code is counted here
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tev_pkg::link_ev_t  link_ev   [Cfg.NumLinks],
+    input  logic               log_overflow,                     // the trigger log dropped an entry
+    output logic               counter_clear,
+    input  tev_pkg::tev_fsm_t  fsm,
+    input  tev_pkg::link_ev_t  link_ev          [Cfg.NumLinks],
     input  tev_pkg::tev_evt_t  events,
+    output logic               log_win_valid,
+    output win_req_t           log_win_req,
+    input  logic               log_win_ready,
+    input  logic               log_win_rsp_valid,
+    input  win_rsp_t           log_win_rsp,
+    output logic               inj_win_valid,
+    output win_req_t           inj_win_req,
+    input  logic               inj_win_ready,
+    input  logic               inj_win_rsp_valid,
+    input  win_rsp_t           inj_win_rsp,
     output logic               irq
 );
 
@@ -68,10 +84,17 @@ module tev_regs #(
   localparam addr_t AddrRdoMax = 'h08C;
   localparam addr_t AddrEventsRead = 'h090;
   localparam addr_t AddrEventsDiscarded = 'h094;
+  localparam addr_t AddrSnapshot = 'h0A0;
+  localparam addr_t AddrSnapStatus = 'h0B4;
   localparam addr_t AddrViolCount = 'h100;
   localparam addr_t AddrLinkCap = 'h200;
   localparam addr_t AddrBcOffset = 'h240;
+  localparam addr_t AddrInjCtrl = 'h280;
   localparam addr_t AddrLinkErr = 'h300;
+  localparam addr_t AddrLogWindow = 'h2000;
+  localparam addr_t AddrPatternWindow = 'h4000;
+  localparam int unsigned LogWindowWords = 'h400;
+  localparam int unsigned PatternWindowWords = 'hC00;
 
   // FIXED VALUES
   localparam data_t IdValue = 32'h5445_5642;
@@ -83,6 +106,8 @@ module tev_regs #(
   localparam int unsigned CmdHaltClear = 0;
   localparam int unsigned CmdBuilderReset = 1;
   localparam int unsigned CmdCounterClear = 2;
+  localparam int unsigned CmdRunClear = 3;
+  localparam int unsigned CmdSnapshot = 4;
   localparam int unsigned WindowMaxLsb = 16;
   localparam int unsigned ReservePageLsb = 16;
   localparam int unsigned HalfWidth = 16;
@@ -92,10 +117,12 @@ module tev_regs #(
     IRQ_LINK_ERROR         = 1,
     IRQ_HALT               = 2,
     IRQ_BUILDER_RESET_DONE = 3,
-    IRQ_LINK_RESET_DONE    = 4
+    IRQ_LINK_RESET_DONE    = 4,
+    IRQ_RUN_CLEAR_DONE     = 5,
+    IRQ_LOG_OVERFLOW       = 6
   } irq_bit_e;
 
-  localparam int unsigned NumIrqBits = 5;
+  localparam int unsigned NumIrqBits = 7;
   typedef logic [NumIrqBits-1:0] irq_bits_t;
 
   // RESET VALUES
@@ -125,7 +152,7 @@ module tev_regs #(
   endfunction
 
   // COUNTERS
-  logic                       counter_clear;
+  logic                       violation;
   logic [     CountWidth-1:0] busy_cycles;
   logic [     CountWidth-1:0] cause_cycles     [NumBusyCauses];
   logic [     CountWidth-1:0] run_cycles;
@@ -139,6 +166,8 @@ module tev_regs #(
   logic [SaturatingWidth-1:0] viol_count       [ NumViolCodes];
   logic [SaturatingWidth-1:0] link_err         [     NumLinks] [LinkEvents];
 
+  assign violation = log_valid && log.code != VIOL_NONE;
+
   tev_counters #(
       .Cfg            (Cfg),
       .CountWidth     (CountWidth),
@@ -150,8 +179,8 @@ module tev_regs #(
       .run_en          (ctl.run_en),
       .busy            (stat.busy),
       .busy_causes     (stat.busy_causes),
-      .viol_valid      (viol_valid),
-      .viol_code       (viol.code),
+      .viol_valid      (violation),
+      .viol_code       (log.code),
       .link_ev         (link_ev),
       .events          (events),
       .busy_cycles     (busy_cycles),
@@ -185,18 +214,54 @@ module tev_regs #(
   logic            locked_register;
   logic            cap_register;
   logic            bc_offset_register;
+  logic            inj_register;
+  logic            log_window;
+  logic            pattern_window;
+  logic      [2:0] snapshot_index;
 
-  assign address = apb_req.paddr;
-  assign write_data = apb_req.pwdata;
+  // SNAPSHOT
+  localparam int unsigned FsmBits = $bits(tev_fsm_t);
+  localparam int unsigned SnapshotWords = (FsmBits + DataWidth - 1) / DataWidth;
+
+  typedef data_t [SnapshotWords-1:0] snapshot_t;
+
+  snapshot_t       snapshot;
+  logic            snapshot_valid;
+  logic            snapshot_frozen;
+
+  // The transfer is held from its setup phase on, so the access phase decodes flops
+  // and no path runs from the APB inputs to PRDATA, PREADY or PSLVERR.
+  logic            write_q;
+  logic      [3:0] strobe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address    <= '0;
+      write_data <= '0;
+      write_q    <= 1'b0;
+      strobe_q   <= '0;
+    end else if (apb_req.psel && !apb_req.penable) begin
+      address    <= apb_req.paddr;
+      write_data <= apb_req.pwdata;
+      write_q    <= apb_req.pwrite;
+      strobe_q   <= apb_req.pstrb;
+    end
+  end
+
   assign cause_index = 3'((address - AddrDtCause) >> 2);
   assign link_err_link = link_id_t'((address - AddrLinkErr) >> LinkErrShift);
   assign link_err_kind = 3'((address - AddrLinkErr) >> 2);
   assign link_index = address[2+:LinkIdWidth];
+  assign snapshot_index = 3'((address - AddrSnapshot) >> 2);
+  assign log_window = in_window(address, AddrLogWindow, LogWindowWords);
+  assign pattern_window = in_window(address, AddrPatternWindow, PatternWindowWords);
 
   assign status_word = {
     4'h0,
     stat.link_reset_active,
-    5'h00,
+    3'h0,
+    rcv.busy,
+    rcv.run_clear_active,
     stat.builder_reset_active,
     stat.builder_idle,
     stat.busy_causes,
@@ -215,8 +280,19 @@ module tev_regs #(
     locked_register = 1'b0;
     cap_register = 1'b0;
     bc_offset_register = 1'b0;
+    inj_register = 1'b0;
     if (address[1:0] != 2'b00) begin
       mapped = 1'b0;
+    end else if (log_window) begin
+      // every register of the log window is read-only
+    end else if (pattern_window) begin
+      read_only = 1'b0;
+    end else if (in_window(address, AddrSnapshot, SnapshotWords)) begin
+      read_data = snapshot[snapshot_index];
+    end else if (in_window(address, AddrInjCtrl, NumLinks)) begin
+      read_only = 1'b0;
+      inj_register = 1'b1;
+      read_data = DataWidth'(ctl.inj[link_index]);
     end else if (in_window(address, AddrDtCause, NumBusyCauses)) begin
       read_data = cause_cycles[cause_index];
     end else if (in_window(address, AddrViolCount, NumViolCodes)) begin
@@ -310,10 +386,26 @@ module tev_regs #(
         AddrRdoMax: read_data = DataWidth'(rdo_max);
         AddrEventsRead: read_data = events_read;
         AddrEventsDiscarded: read_data = events_discarded;
+        AddrSnapStatus: read_data = DataWidth'({snapshot_frozen, snapshot_valid});
         default: mapped = 1'b0;
       endcase
     end
   end
+
+  // RECOVERY REQUESTS
+  logic carries_request;
+  logic several_requests;
+  logic request_refused;
+
+  assign carries_request = (address == AddrCmd && (write_data[CmdHaltClear]
+                                                || write_data[CmdBuilderReset]
+                                                || write_data[CmdRunClear]))
+                        || (address == AddrLinkReset && |write_data[NumLinks-1:0]);
+  assign several_requests = address == AddrCmd
+                         && ((write_data[CmdHaltClear] && write_data[CmdBuilderReset])
+                          || (write_data[CmdHaltClear] && write_data[CmdRunClear])
+                          || (write_data[CmdBuilderReset] && write_data[CmdRunClear]));
+  assign request_refused = (carries_request && rcv.busy) || several_requests;
 
   // ACCESS CHECK
   logic ready;
@@ -327,14 +419,14 @@ module tev_regs #(
   assign access = apb_req.psel && apb_req.penable;
   assign locked = ctl.run_en || !stat.run_idle;
   assign cap_in_range = write_data >= data_t'(1) && write_data <= data_t'(Cfg.MaxCapWords);
-  assign write_refused = apb_req.pstrb != 4'b1111
+  assign write_refused = strobe_q != 4'b1111
                       || read_only
                       || (locked_register && locked)
-                      || (cap_register && !cap_in_range);
-  assign slave_error = !mapped || (apb_req.pwrite && write_refused);
-  assign write_enable = access && apb_req.pwrite && !slave_error;
+                      || (cap_register && !cap_in_range)
+                      || request_refused;
+  assign slave_error = !mapped || (write_q && write_refused);
+  assign write_enable = access && write_q && !slave_error;
 
-  // PREADY is low only in reset, so an access phase outside reset has no wait state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready <= 1'b0;
@@ -343,9 +435,82 @@ module tev_regs #(
     end
   end
 
-  assign apb_rsp.prdata  = read_data;
-  assign apb_rsp.pready  = ready;
-  assign apb_rsp.pslverr = access && slave_error;
+  // REGISTER WINDOWS
+  // The answer is registered before it goes to PRDATA, because the units answer from
+  // their RAM outputs late in the cycle.
+  typedef enum logic [1:0] {
+    WIN_IDLE,
+    WIN_WAIT,
+    WIN_ANSWER
+  } win_state_e;
+
+  win_state_e win_state;
+  logic       window_access;
+  logic       window_request;
+  logic       window_taken;
+  logic       window_answer;
+  win_rsp_t   answer;
+  win_rsp_t   answer_held;
+  win_req_t   window_req;
+
+  assign window_access = access && (log_window || pattern_window) && !slave_error;
+
+  // A pattern access waits out a run clear, which resets the injector under it.
+  assign window_request = window_access && win_state == WIN_IDLE
+                       && !(pattern_window && rcv.run_clear_active);
+
+  always_comb begin
+    window_req = '0;
+    window_req.write = write_q;
+    window_req.wdata = write_data;
+    if (log_window) begin
+      window_req.addr = WinAddrWidth'((address - AddrLogWindow) >> 2);
+    end else begin
+      window_req.addr = WinAddrWidth'((address - AddrPatternWindow) >> 2);
+    end
+  end
+
+  assign log_win_valid = window_request && log_window;
+  assign inj_win_valid = window_request && pattern_window;
+  assign log_win_req = window_req;
+  assign inj_win_req = window_req;
+  assign window_taken = (log_win_valid && log_win_ready) || (inj_win_valid && inj_win_ready);
+  assign window_answer = log_window ? log_win_rsp_valid : inj_win_rsp_valid;
+  assign answer = log_window ? log_win_rsp : inj_win_rsp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_state   <= WIN_IDLE;
+      answer_held <= '0;
+    end else begin
+      case (win_state)
+        WIN_IDLE: begin
+          if (window_taken) begin
+            win_state <= window_answer ? WIN_ANSWER : WIN_WAIT;
+          end
+        end
+        WIN_WAIT: begin
+          if (window_answer) begin
+            win_state <= WIN_ANSWER;
+          end
+        end
+        WIN_ANSWER: win_state <= WIN_IDLE;
+        default: win_state <= WIN_IDLE;
+      endcase
+      if (window_answer && (window_taken || win_state == WIN_WAIT)) begin
+        answer_held <= answer;
+      end
+    end
+  end
+
+  // APB RESPONSE
+  // Outside the windows PREADY is low only in reset, so there is no wait state.
+  logic answering;
+
+  assign answering = win_state == WIN_ANSWER;
+  assign apb_rsp.prdata = answering ? answer_held.rdata : read_data;
+  assign apb_rsp.pready = ready && (!window_access || answering);
+  assign apb_rsp.pslverr = access && (slave_error || (answering && answer_held.err));
 
   // CONFIGURATION
   always_ff @(posedge clk or negedge rst_n) begin
@@ -357,6 +522,9 @@ module tev_regs #(
       end
       if (bc_offset_register) begin
         ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
+      end
+      if (inj_register) begin
+        ctl.inj[link_index] <= write_data[$bits(inj_ctl_t)-1:0];
       end
       case (address)
         AddrCtrl: begin
@@ -393,36 +561,49 @@ module tev_regs #(
 
   assign command_write = write_enable && address == AddrCmd;
   assign link_reset_write = write_enable && address == AddrLinkReset;
-  assign counter_clear = command_write && write_data[CmdCounterClear];
+  assign counter_clear = (command_write && write_data[CmdCounterClear]) || rcv.counter_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd <= '0;
     end else begin
+      cmd.run_clear <= command_write && write_data[CmdRunClear];
       cmd.halt_clear <= command_write && write_data[CmdHaltClear];
       cmd.builder_reset <= command_write && write_data[CmdBuilderReset];
       cmd.link_reset[NumLinks-1:0] <= link_reset_write ? write_data[NumLinks-1:0] : '0;
     end
   end
 
-  // INTERRUPT SOURCES
-  logic                     halted_previous;
-  logic                     builder_reset_previous;
-  logic      [NumLinks-1:0] link_reset_previous;
-  logic      [NumLinks-1:0] link_error;
-  irq_bits_t                irq_set;
+  // SNAPSHOT CAPTURE
+  // The halt capture freezes the snapshot for as long as the halt lasts, and
+  // halted_previous is that freeze.
+  logic     halted_previous;
+  logic     halt_capture;
+  logic     snapshot_request;
+  tev_fsm_t snapshot_fsm;
+
+  assign halt_capture = stat.halted && !halted_previous;
+  assign snapshot_request = command_write && write_data[CmdSnapshot] && !snapshot_frozen;
+  assign snapshot_frozen = halted_previous;
+  assign snapshot = snapshot_t'($bits(snapshot_t)'(snapshot_fsm));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_previous <= 1'b0;
-      builder_reset_previous <= 1'b0;
-      link_reset_previous <= '0;
+      snapshot_valid  <= 1'b0;
+      snapshot_fsm    <= '0;
     end else begin
       halted_previous <= stat.halted;
-      builder_reset_previous <= stat.builder_reset_active;
-      link_reset_previous <= stat.link_reset_active[NumLinks-1:0];
+      if (halt_capture || snapshot_request) begin
+        snapshot_valid <= 1'b1;
+        snapshot_fsm   <= fsm;
+      end
     end
   end
+
+  // INTERRUPT SOURCES
+  logic      [NumLinks-1:0] link_error;
+  irq_bits_t                irq_set;
 
   // Section pulses are counted but are not errors.
   for (genvar link = 0; link < NumLinks; link++) begin : g_link_error
@@ -431,11 +612,13 @@ module tev_regs #(
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_VIOLATION] = viol_valid;
+    irq_set[IRQ_VIOLATION] = violation;
     irq_set[IRQ_LINK_ERROR] = |link_error;
-    irq_set[IRQ_HALT] = stat.halted && !halted_previous;
-    irq_set[IRQ_BUILDER_RESET_DONE] = builder_reset_previous && !stat.builder_reset_active;
-    irq_set[IRQ_LINK_RESET_DONE] = |(link_reset_previous & ~stat.link_reset_active[NumLinks-1:0]);
+    irq_set[IRQ_HALT] = halt_capture;
+    irq_set[IRQ_BUILDER_RESET_DONE] = rcv.builder_reset_done;
+    irq_set[IRQ_LINK_RESET_DONE] = rcv.link_reset_done;
+    irq_set[IRQ_RUN_CLEAR_DONE] = rcv.run_clear_done;
+    irq_set[IRQ_LOG_OVERFLOW] = log_overflow;
   end
 
   // INTERRUPT
@@ -495,7 +678,7 @@ module tev_regs #(
     apb_req.psel, apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_req.pprot
   };
 
-  assert property (access |-> $past(setup) || $past(access && !ready))
+  assert property (access |-> $past(setup) || $past(access && !apb_rsp.pready))
   else $error("tev_regs: access phase without a setup phase");
 
   assert property (setup |=> access)
@@ -515,6 +698,31 @@ module tev_regs #(
 
   assert property (!$stable(ctl & LockedFields) |-> $past(!ctl.run_en && stat.run_idle))
   else $error("tev_regs: locked register changed while running or not idle");
+
+  logic window_valid;
+
+  assign window_valid = log_win_valid || inj_win_valid;
+
+  assert property (window_valid |-> access && win_state == WIN_IDLE)
+  else $error("tev_regs: window request outside an access phase or while one is open");
+
+  assert property (window_valid && !window_taken |=> window_valid && $stable(window_req))
+  else $error("tev_regs: window request withdrawn before it was taken");
+
+  assert property (win_state == WIN_ANSWER |-> access && apb_rsp.pready)
+  else $error("tev_regs: window answer without its access phase");
+
+  assert property ($onehot0({cmd.run_clear, cmd.halt_clear, cmd.builder_reset, |cmd.link_reset}))
+  else $error("tev_regs: more than one recovery request forwarded");
+
+  assert property ((cmd.run_clear || cmd.halt_clear || cmd.builder_reset || |cmd.link_reset)
+                   |-> $past(
+      !rcv.busy
+  ))
+  else $error("tev_regs: recovery request forwarded while another one runs");
+
+  assert property (snapshot_frozen |=> $stable(snapshot_fsm) || $past(halt_capture))
+  else $error("tev_regs: frozen snapshot changed");
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_cap_check
     assert property (ctl.cap[link] != 0 && 32'(ctl.cap[link]) <= Cfg.MaxCapWords)

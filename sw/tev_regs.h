@@ -29,6 +29,10 @@
 #define TEV_CMD_HALT_CLEAR          0x00000001u
 #define TEV_CMD_BUILDER_RESET       0x00000002u
 #define TEV_CMD_COUNTER_CLEAR       0x00000004u
+#define TEV_CMD_RUN_CLEAR           0x00000008u
+#define TEV_CMD_SNAPSHOT            0x00000010u
+/* Recovery requests: one per write, refused with PSLVERR while RECOVERY_BUSY */
+#define TEV_CMD_REQUESTS            0x0000000Bu
 
 #define TEV_LINK_MASK               0x00000FFFu
 #define TEV_LINK_BIT(n)             (1u << (n))
@@ -89,6 +93,8 @@
 #define TEV_STATUS_BUSY_CAUSES_MASK 0x000001F0u
 #define TEV_STATUS_BUILDER_IDLE     0x00000200u
 #define TEV_STATUS_BUILDER_RESET_ACTIVE 0x00000400u
+#define TEV_STATUS_RUN_CLEAR_ACTIVE 0x00000800u
+#define TEV_STATUS_RECOVERY_BUSY    0x00001000u
 #define TEV_STATUS_LINK_RESET_ACTIVE_SHIFT 16u
 #define TEV_STATUS_LINK_RESET_ACTIVE_MASK 0x0FFF0000u
 
@@ -119,7 +125,9 @@
 #define TEV_IRQ_HALT                0x00000004u
 #define TEV_IRQ_BUILDER_RESET_DONE  0x00000008u
 #define TEV_IRQ_LINK_RESET_DONE     0x00000010u
-#define TEV_IRQ_ALL                 0x0000001Fu
+#define TEV_IRQ_RUN_CLEAR_DONE      0x00000020u
+#define TEV_IRQ_LOG_OVERFLOW        0x00000040u
+#define TEV_IRQ_ALL                 0x0000007Fu
 
 /* DEAD TIME AND EVENT COUNTERS */
 /* 32 bits, wrapping, cleared by CMD.COUNTER_CLEAR */
@@ -138,6 +146,36 @@
 #define TEV_REG_RDO_MAX             0x08Cu
 #define TEV_REG_EVENTS_READ         0x090u
 #define TEV_REG_EVENTS_DISCARDED    0x094u
+
+/* FSM SNAPSHOT */
+/* SNAPSHOT(k) holds snapshot bits 32k+31 to 32k */
+#define TEV_NUM_SNAPSHOT            5u
+#define TEV_REG_SNAPSHOT(k)         (0x0A0u + 4u * (unsigned)(k))
+#define TEV_REG_SNAP_STATUS         0x0B4u
+
+#define TEV_SNAP_STATUS_VALID       0x00000001u
+#define TEV_SNAP_STATUS_FROZEN      0x00000002u
+
+/* Bit positions of the FSM fields in the 160-bit snapshot */
+#define TEV_SNAP_LINK_LSB(link)     (4u * (unsigned)(link))
+#define TEV_SNAP_INJECT_LSB(link)   (48u + 4u * (unsigned)(link))
+#define TEV_SNAP_SLOT_LSB(slot)     (96u + 3u * (unsigned)(slot))
+#define TEV_SNAP_FETCH_LSB          120u
+#define TEV_SNAP_LINES_LSB          124u
+#define TEV_SNAP_PACK_LSB           128u
+#define TEV_SNAP_RDO_LSB            132u
+#define TEV_SNAP_RECOVERY_LSB       136u
+#define TEV_SNAP_ALLOC_LSB          140u
+#define TEV_SNAP_STATE_MASK         0xFu
+#define TEV_SNAP_SLOT_MASK          0x7u
+
+/* Recovery controller states */
+#define TEV_RECOVERY_IDLE           0u
+#define TEV_RECOVERY_LINK_RESET     1u
+#define TEV_RECOVERY_BUILDER_RESET  2u
+#define TEV_RECOVERY_RUN_CLEAR      3u
+#define TEV_RECOVERY_RUN_RELEASE    4u
+#define TEV_RECOVERY_RUN_FILL       5u
 
 /* VIOLATION COUNTERS */
 /* 16 bits, saturating */
@@ -171,6 +209,19 @@
 #define TEV_BC_OFFSET_MASK          0x00000FFFu
 #define TEV_BC_OFFSET_RESET         0u
 
+/* PATTERN INJECTOR CONFIGURATION */
+#define TEV_REG_INJ_CTRL(link)      (0x280u + 4u * (unsigned)(link))
+
+#define TEV_INJ_CTRL_SELF_TEST      0x00000001u
+#define TEV_INJ_CTRL_DROP_END       0x00000002u
+#define TEV_INJ_CTRL_BAD_HEADER     0x00000004u
+#define TEV_INJ_CTRL_CODE_ERR       0x00000008u
+#define TEV_INJ_CTRL_IDLE_SHIFT     4u
+#define TEV_INJ_CTRL_IDLE_MASK      0x000000F0u
+#define TEV_INJ_CTRL_LENGTH_SHIFT   8u
+#define TEV_INJ_CTRL_LENGTH_MASK    0x000FFF00u
+#define TEV_INJ_CTRL_RESET          0x00000000u
+
 /* LINK ERROR COUNTERS */
 /* 16 bits, saturating */
 #define TEV_NUM_LINK_ERR            8u
@@ -185,5 +236,44 @@
 #define TEV_LINK_ERR_HDR_BC         5u
 #define TEV_LINK_ERR_STRAY          6u
 #define TEV_LINK_ERR_CODE_ERR       7u
+
+/* TRIGGER LOG WINDOW */
+/* RAM-backed: PREADY is held low until the trigger log answers */
+#define TEV_NUM_LOG_ROWS            256u
+#define TEV_REG_LOG_ROW_LO(row)     (0x2000u + 8u * (unsigned)(row))
+#define TEV_REG_LOG_ROW_HI(row)     (0x2004u + 8u * (unsigned)(row))
+#define TEV_REG_LOG_STATUS          0x2800u
+#define TEV_REG_LOG_DROPS           0x2804u
+
+#define TEV_LOG_STATUS_WRITE_PTR_SHIFT  0u
+#define TEV_LOG_STATUS_WRITE_PTR_MASK   0x000000FFu
+#define TEV_LOG_STATUS_WRAP_COUNT_SHIFT 8u
+#define TEV_LOG_STATUS_WRAP_COUNT_MASK  0x00FFFF00u
+#define TEV_LOG_STATUS_OVERFLOW     0x01000000u
+#define TEV_LOG_STATUS_FROZEN       0x02000000u
+
+/* First violation */
+#define TEV_REG_FV_INFO             0x2810u
+#define TEV_REG_FV_EVT              0x2814u
+#define TEV_REG_FV_BC               0x2818u
+#define TEV_REG_FV_ORBIT            0x281Cu
+#define TEV_REG_FV_CLASS(k)         (0x2820u + 4u * (unsigned)(k))
+#define TEV_REG_FV_STAMP            0x2830u
+
+#define TEV_FV_INFO_CODE_SHIFT      0u
+#define TEV_FV_INFO_CODE_MASK       0x0000000Fu
+#define TEV_FV_INFO_KIND_SHIFT      4u
+#define TEV_FV_INFO_KIND_MASK       0x00000070u
+#define TEV_FV_INFO_CLUSTER_SHIFT   8u
+#define TEV_FV_INFO_CLUSTER_MASK    0x00000F00u
+#define TEV_FV_INFO_VALID           0x80000000u
+#define TEV_FV_STAMP_MASK           0x001FFFFFu
+
+/* PATTERN WINDOW */
+/* RAM-backed: PREADY is held low until the pattern injector answers */
+#define TEV_NUM_PATTERN_WORDS       256u
+#define TEV_REG_PATTERN(link, index) \
+    (0x4000u + 0x400u * (unsigned)(link) + 4u * (unsigned)(index))
+#define TEV_PATTERN_MASK            0x0000FFFFu
 
 #endif /* TEV_REGS_H */

@@ -42,21 +42,33 @@ module tb_regs;
   localparam logic [15:0] RegRdoMax = 'h08C;
   localparam logic [15:0] RegEventsRead = 'h090;
   localparam logic [15:0] RegEventsDiscarded = 'h094;
+  localparam logic [15:0] RegSnapshot = 'h0A0;
+  localparam logic [15:0] RegSnapStatus = 'h0B4;
   localparam logic [15:0] RegViolCount = 'h100;
   localparam logic [15:0] RegLinkCap = 'h200;
   localparam logic [15:0] RegBcOffset = 'h240;
+  localparam logic [15:0] RegInjCtrl = 'h280;
   localparam logic [15:0] RegLinkErr = 'h300;
+  localparam logic [15:0] LogWindow = 'h2000;
+  localparam logic [15:0] LogWindowEnd = 'h3000;
+  localparam logic [15:0] PatternWindow = 'h4000;
+  localparam logic [15:0] PatternWindowEnd = 'h7000;
 
   localparam logic [31:0] CmdHaltClear = 'h1;
   localparam logic [31:0] CmdBuilderReset = 'h2;
   localparam logic [31:0] CmdCounterClear = 'h4;
+  localparam logic [31:0] CmdRunClear = 'h8;
+  localparam logic [31:0] CmdSnapshot = 'h10;
+  localparam logic [31:0] CmdRequests = CmdHaltClear | CmdBuilderReset | CmdRunClear;
 
   localparam logic [31:0] IrqViolation = 'h01;
   localparam logic [31:0] IrqLinkError = 'h02;
   localparam logic [31:0] IrqHalt = 'h04;
   localparam logic [31:0] IrqBuilderResetDone = 'h08;
   localparam logic [31:0] IrqLinkResetDone = 'h10;
-  localparam logic [31:0] IrqAll = 'h1F;
+  localparam logic [31:0] IrqRunClearDone = 'h20;
+  localparam logic [31:0] IrqLogOverflow = 'h40;
+  localparam logic [31:0] IrqAll = 'h7F;
 
   typedef enum logic [2:0] {
     ACCESS_NONE,
@@ -64,7 +76,8 @@ module tb_regs;
     ACCESS_RW,
     ACCESS_WO,
     ACCESS_W1C,
-    ACCESS_LOCKED
+    ACCESS_LOCKED,
+    ACCESS_WINDOW   // served by the trigger log or the pattern injector
   } access_e;
 
   typedef struct packed {
@@ -73,13 +86,19 @@ module tb_regs;
     logic [31:0]     mask;   // implemented bits
   } reg_spec_t;
 
+  function automatic logic is_window(logic [15:0] addr);
+    return (addr >= LogWindow && addr < LogWindowEnd)
+        || (addr >= PatternWindow && addr < PatternWindowEnd);
+  endfunction
+
   function automatic reg_spec_t spec(logic [15:0] addr);
     if (addr[1:0] != 2'b00) return '{ACCESS_NONE, 0, 0};
+    if (is_window(addr)) return '{ACCESS_WINDOW, 0, '1};
     case (addr)
       RegId: return '{ACCESS_RO, 32'h5445_5642, 32'hFFFF_FFFF};
       RegVersion: return '{ACCESS_RO, 32'h0001_0000, 32'hFFFF_FFFF};
       RegCtrl: return '{ACCESS_RW, 0, 32'h0000_0003};
-      RegCmd: return '{ACCESS_WO, 0, 32'h0000_0007};
+      RegCmd: return '{ACCESS_WO, 0, 32'h0000_001F};
       RegLinkReset: return '{ACCESS_WO, 0, 32'h0000_0FFF};
       RegLinkEn: return '{ACCESS_RW, 32'h0000_0FFF, 32'h0000_0FFF};
       RegOrbitLen: return '{ACCESS_LOCKED, 3564, 32'h0000_0FFF};
@@ -91,14 +110,19 @@ module tb_regs;
       RegReactionTime: return '{ACCESS_RW, 40, 32'h0000_FFFF};
       RegReserve: return '{ACCESS_RW, 32'h0060_0001, 32'h03FF_000F};
       RegHaltMask: return '{ACCESS_RW, 0, 32'h0000_FFFF};
-      RegStatus: return '{ACCESS_RO, 0, 32'h0FFF_07FF};
+      RegStatus: return '{ACCESS_RO, 0, 32'h0FFF_1FFF};
       RegSlots: return '{ACCESS_RO, 0, 32'h0000_000F};
       RegPages: return '{ACCESS_RO, 0, 32'hFFFF_03FF};
-      RegIrqStatus: return '{ACCESS_W1C, 0, 32'h0000_001F};
-      RegIrqEnable: return '{ACCESS_RW, 0, 32'h0000_001F};
+      RegIrqStatus: return '{ACCESS_W1C, 0, 32'h0000_007F};
+      RegIrqEnable: return '{ACCESS_RW, 0, 32'h0000_007F};
+      RegSnapshot + 16: return '{ACCESS_RO, 0, 32'h0000_FFFF};
+      RegSnapStatus: return '{ACCESS_RO, 0, 32'h0000_0003};
       RegAcqLast, RegAcqMax, RegRdoLast, RegRdoMax: return '{ACCESS_RO, 0, 32'h0000_FFFF};
       default: begin
         if (addr >= RegDtTotal && addr <= RegEventsDiscarded) return '{ACCESS_RO, 0, 32'hFFFF_FFFF};
+        if (addr >= RegSnapshot && addr < RegSnapshot + 16) return '{ACCESS_RO, 0, 32'hFFFF_FFFF};
+        if (addr >= RegInjCtrl && addr < RegInjCtrl + 16'(NumLinks * 4))
+          return '{ACCESS_RW, 0, 32'h000F_FFFF};
         if (addr >= RegViolCount && addr < RegViolCount + 16'(16 * 4))
           return '{ACCESS_RO, 0, 32'h0000_FFFF};
         if (addr >= RegLinkCap && addr < RegLinkCap + 16'(NumLinks * 4))
@@ -129,11 +153,25 @@ module tb_regs;
   tev_ctl_t        ctl;
   tev_cmd_t        cmd;
   tev_stat_t       stat;
-  logic            viol_valid;
-  viol_rpt_t       viol;
+  tev_rcv_t        rcv;
+  logic            log_valid;
+  trig_log_t       log_entry;
+  logic            log_overflow;
+  logic            counter_clear;
+  tev_fsm_t        fsm;
   link_ev_t        link_ev                                                      [NumLinks];
   tev_evt_t        events;
   logic            irq;
+  logic            log_win_valid;
+  win_req_t        log_win_req;
+  logic            log_win_ready;
+  logic            log_win_rsp_valid;
+  win_rsp_t        log_win_rsp;
+  logic            inj_win_valid;
+  win_req_t        inj_win_req;
+  logic            inj_win_ready;
+  logic            inj_win_rsp_valid;
+  win_rsp_t        inj_win_rsp;
 
   string           test_name;
   string           test;
@@ -143,18 +181,32 @@ module tb_regs;
   longint unsigned cycle;
 
   tev_regs u_regs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .apb_req   (apb_req),
-      .apb_rsp   (apb_rsp),
-      .ctl       (ctl),
-      .cmd       (cmd),
-      .stat      (stat),
-      .viol_valid(viol_valid),
-      .viol      (viol),
-      .link_ev   (link_ev),
-      .events    (events),
-      .irq       (irq)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .apb_req          (apb_req),
+      .apb_rsp          (apb_rsp),
+      .ctl              (ctl),
+      .cmd              (cmd),
+      .rcv              (rcv),
+      .stat             (stat),
+      .log_valid        (log_valid),
+      .log              (log_entry),
+      .log_overflow     (log_overflow),
+      .counter_clear    (counter_clear),
+      .fsm              (fsm),
+      .link_ev          (link_ev),
+      .events           (events),
+      .log_win_valid    (log_win_valid),
+      .log_win_req      (log_win_req),
+      .log_win_ready    (log_win_ready),
+      .log_win_rsp_valid(log_win_rsp_valid),
+      .log_win_rsp      (log_win_rsp),
+      .inj_win_valid    (inj_win_valid),
+      .inj_win_req      (inj_win_req),
+      .inj_win_ready    (inj_win_ready),
+      .inj_win_rsp_valid(inj_win_rsp_valid),
+      .inj_win_rsp      (inj_win_rsp),
+      .irq              (irq)
   );
 
   initial clk = 1'b0;
@@ -183,8 +235,8 @@ module tb_regs;
   logic            model_ready;
   logic            reset_applied;
   logic            previous_halted;
-  logic            previous_builder_reset;
-  logic     [11:0] previous_link_reset;
+  tev_fsm_t        model_snapshot;
+  logic            model_snapshot_valid;
 
   function automatic logic [31:0] model_value(logic [15:0] addr);
     return model_reg[addr/4];
@@ -194,15 +246,40 @@ module tb_regs;
     return model_reg[RegCtrl/4][0] || !stat.run_idle;
   endfunction
 
+  function automatic logic is_log_window(logic [15:0] addr);
+    return addr >= LogWindow && addr < LogWindowEnd;
+  endfunction
+
+  // A window access that the register file passes on to the unit
+  function automatic logic window_forwarded(logic write, logic [15:0] addr, logic [3:0] strobe);
+    reg_spec_t entry = spec(addr);
+    return entry.access == ACCESS_WINDOW && !(write && (strobe != 4'b1111 || is_log_window(addr)));
+  endfunction
+
+  // Refusal of recovery requests, decided with RECOVERY_BUSY of the access cycle
+  function automatic logic request_refused(logic [15:0] addr, logic [31:0] data);
+    logic carries;
+    logic several;
+    carries = (addr == RegCmd && (data & CmdRequests) != 0)
+           || (addr == RegLinkReset && data[NumLinks-1:0] != 0);
+    several = addr == RegCmd && $countones(data & CmdRequests) > 1;
+    return (carries && rcv.busy) || several;
+  endfunction
+
   function automatic logic model_error(logic write, logic [15:0] addr, logic [31:0] data,
                                        logic [3:0] strobe);
     reg_spec_t entry = spec(addr);
     if (entry.access == ACCESS_NONE) return 1'b1;
+    if (entry.access == ACCESS_WINDOW) begin
+      if (!window_forwarded(write, addr, strobe)) return 1'b1;
+      return unit_error(addr);
+    end
     if (!write) return 1'b0;
     if (strobe != 4'b1111) return 1'b1;
     if (entry.access == ACCESS_RO) return 1'b1;
     if (entry.access == ACCESS_LOCKED && model_locked()) return 1'b1;
     if (is_link_cap(addr) && (data < 1 || data > 2048)) return 1'b1;
+    if (request_refused(addr, data)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -210,7 +287,9 @@ module tb_regs;
     return {
       4'h0,
       stat.link_reset_active,
-      5'h0,
+      3'h0,
+      rcv.busy,
+      rcv.run_clear_active,
       stat.builder_reset_active,
       stat.builder_idle,
       stat.busy_causes,
@@ -221,12 +300,32 @@ module tb_regs;
     };
   endfunction
 
+  // Snapshot bits as the specification lays them out, fields placed one by one
+  function automatic logic [159:0] snapshot_bits(tev_fsm_t value);
+    logic [159:0] bits;
+    bits = '0;
+    for (int link = 0; link < NumLinks; link++) begin
+      bits[4*link+:4] = value.link[link];
+      bits[48+4*link+:4] = value.inject[link];
+    end
+    for (int slot = 0; slot < 8; slot++) bits[96+3*slot+:3] = value.slot[slot];
+    bits[120+:4] = value.fetch;
+    bits[124+:4] = value.lines;
+    bits[128+:4] = value.pack;
+    bits[132+:4] = value.rdo;
+    bits[136+:4] = value.recovery;
+    bits[140+:4] = value.alloc;
+    return bits;
+  endfunction
+
   function automatic logic [31:0] model_read(logic [15:0] addr);
-    reg_spec_t   entry = spec(addr);
+    reg_spec_t entry = spec(addr);
     int unsigned offset;
+    logic [159:0] bits;
     case (entry.access)
       ACCESS_RW, ACCESS_LOCKED, ACCESS_W1C: return model_value(addr);
       ACCESS_WO, ACCESS_NONE: return 0;
+      ACCESS_WINDOW: return unit_read(addr);
       default: ;
     endcase
     if (addr == RegId || addr == RegVersion) return entry.reset;
@@ -244,6 +343,11 @@ module tb_regs;
     if (addr == RegRdoMax) return 32'(model_rdo_max);
     if (addr == RegEventsRead) return model_events_read;
     if (addr == RegEventsDiscarded) return model_events_discarded;
+    if (addr >= RegSnapshot && addr < RegSnapStatus) begin
+      bits = model_snapshot_valid ? snapshot_bits(model_snapshot) : '0;
+      return bits[32*((addr-RegSnapshot)/4)+:32];
+    end
+    if (addr == RegSnapStatus) return {30'h0, previous_halted, model_snapshot_valid};
     if (addr >= RegViolCount && addr < RegLinkCap) return 32'(model_viol[(addr-RegViolCount)/4]);
     offset = 32'(addr - RegLinkErr);
     return 32'(model_link[offset/32][(offset%32)/4]);
@@ -251,6 +355,7 @@ module tb_regs;
 
   function automatic tev_ctl_t model_ctl();
     tev_ctl_t value;
+    logic [31:0] inj;
     value = '0;
     value.run_en = model_reg[RegCtrl/4][0];
     value.force_busy = model_reg[RegCtrl/4][1];
@@ -270,6 +375,13 @@ module tb_regs;
     for (int link = 0; link < NumLinks; link++) begin
       value.cap[link] = model_reg[(RegLinkCap+16'(4*link))/4][11:0];
       value.bc_offset[link] = model_reg[(RegBcOffset+16'(4*link))/4][11:0];
+      inj = model_reg[(RegInjCtrl+16'(4*link))/4];
+      value.inj[link].self_test = inj[0];
+      value.inj[link].drop_end = inj[1];
+      value.inj[link].bad_header = inj[2];
+      value.inj[link].code_err = inj[3];
+      value.inj[link].idle = inj[7:4];
+      value.inj[link].length = inj[19:8];
     end
     return value;
   endfunction
@@ -299,9 +411,13 @@ module tb_regs;
     model_cmd = '0;
     model_ready = 1'b0;
     previous_halted = 1'b0;
-    previous_builder_reset = 1'b0;
-    previous_link_reset = '0;
+    model_snapshot = '0;
+    model_snapshot_valid = 1'b0;
   endtask
+
+  function automatic logic counted_code(logic [3:0] code);
+    return code >= 1 && code <= 13;
+  endfunction
 
   // One clock edge of the register file as the specification describes it.
   task automatic model_step();
@@ -310,11 +426,13 @@ module tb_regs;
     logic             clear;
     logic             run_enabled;
     logic             link_error;
+    logic             snapshot_request;
     tev_cmd_t         next_cmd;
     reg_spec_t        entry;
 
     irq_clear = 0;
-    clear = 1'b0;
+    clear = rcv.counter_clear;
+    snapshot_request = 1'b0;
     next_cmd = '0;
     run_enabled = model_reg[RegCtrl/4][0];
 
@@ -330,7 +448,9 @@ module tb_regs;
           if (apb_req.paddr == RegCmd) begin
             next_cmd.halt_clear = apb_req.pwdata[0];
             next_cmd.builder_reset = apb_req.pwdata[1];
-            clear = apb_req.pwdata[2];
+            next_cmd.run_clear = apb_req.pwdata[3];
+            if (apb_req.pwdata[2]) clear = 1'b1;
+            snapshot_request = apb_req.pwdata[4];
           end else begin
             next_cmd.link_reset = apb_req.pwdata[11:0];
           end
@@ -370,12 +490,21 @@ module tb_regs;
         model_rdo_last = events.rdo_cycles;
         if (events.rdo_cycles > model_rdo_max) model_rdo_max = events.rdo_cycles;
       end
-      if (viol_valid) model_viol[viol.code] = saturating_step(model_viol[viol.code], 1'b1);
+      if (log_valid && counted_code(log_entry.code)) begin
+        model_viol[log_entry.code] = saturating_step(model_viol[log_entry.code], 1'b1);
+      end
       for (int link = 0; link < NumLinks; link++) begin
         for (int kind = 0; kind < LinkEvents; kind++) begin
           model_link[link][kind] = saturating_step(model_link[link][kind], link_ev[link][kind]);
         end
       end
+    end
+
+    // SNAPSHOT
+    // A halt captures once and freezes, and a request while frozen is ignored.
+    if ((stat.halted && !previous_halted) || (snapshot_request && !previous_halted)) begin
+      model_snapshot = fsm;
+      model_snapshot_valid = 1'b1;
     end
 
     // INTERRUPT
@@ -384,16 +513,16 @@ module tb_regs;
       if (link_ev[link][7:1] != 0) link_error = 1'b1;
     end
     irq_set = 0;
-    if (viol_valid) irq_set |= IrqViolation;
+    if (log_valid && log_entry.code != 0) irq_set |= IrqViolation;
     if (link_error) irq_set |= IrqLinkError;
     if (stat.halted && !previous_halted) irq_set |= IrqHalt;
-    if (!stat.builder_reset_active && previous_builder_reset) irq_set |= IrqBuilderResetDone;
-    if ((previous_link_reset & ~stat.link_reset_active) != 0) irq_set |= IrqLinkResetDone;
+    if (rcv.builder_reset_done) irq_set |= IrqBuilderResetDone;
+    if (rcv.link_reset_done) irq_set |= IrqLinkResetDone;
+    if (rcv.run_clear_done) irq_set |= IrqRunClearDone;
+    if (log_overflow) irq_set |= IrqLogOverflow;
     model_reg[RegIrqStatus/4] = (model_value(RegIrqStatus) & ~irq_clear) | irq_set;
 
     previous_halted = stat.halted;
-    previous_builder_reset = stat.builder_reset_active;
-    previous_link_reset = stat.link_reset_active;
     model_cmd = next_cmd;
     model_ready = 1'b1;
   endtask
@@ -409,13 +538,146 @@ module tb_regs;
     end
   end
 
+  // WINDOW RESPONDERS
+  // Each window has its own memory and answers a taken request after a random
+  // number of cycles. An address that the unit refuses follows a fixed rule.
+  localparam int unsigned LogWords = 'h400;
+  localparam int unsigned PatternWords = 'hC00;
+  localparam logic [15:0] LogFirstUnmapped = 'h2834;
+
+  logic        [31:0] log_memory                                               [    LogWords];
+  logic        [15:0] pattern_memory                                           [PatternWords];
+  logic               log_pending;
+  logic               pattern_pending;
+  int unsigned        log_delay;
+  int unsigned        pattern_delay;
+  win_req_t           log_taken;
+  win_req_t           pattern_taken;
+  int unsigned        ready_permille;
+  logic               window_answered;  // the unit answered the open access
+  logic               window_requested;  // the open access was taken by a unit
+  int unsigned        window_requests;
+
+  function automatic logic unit_error(logic [15:0] addr);
+    if (is_log_window(addr)) return addr >= LogFirstUnmapped;
+    return addr[13:10] == 4'd7 && addr[9:2] == 8'hFF;
+  endfunction
+
+  function automatic logic [31:0] unit_read(logic [15:0] addr);
+    if (is_log_window(addr)) return log_memory[(addr-LogWindow)/4];
+    return 32'(pattern_memory[(addr-PatternWindow)/4]);
+  endfunction
+
+  function automatic win_req_t expected_window_request();
+    win_req_t request;
+    request.write = apb_req.pwrite;
+    request.wdata = apb_req.pwdata;
+    request.addr = is_log_window(apb_req.paddr) ? 12'((apb_req.paddr - LogWindow) / 4) :
+        12'((apb_req.paddr - PatternWindow) / 4);
+    return request;
+  endfunction
+
+  // The log unit may also answer in the cycle in which it takes the request.
+  logic        log_immediate;
+  int unsigned immediate_permille;
+  logic        log_late_valid;
+  win_rsp_t    log_late_rsp;
+
+  assign log_win_rsp_valid = log_late_valid || (log_win_valid && log_win_ready && log_immediate);
+  assign log_win_rsp = log_late_valid ? log_late_rsp : '{
+          rdata: log_memory[log_win_req.addr],
+          err: unit_error(LogWindow + 16'(4 * log_win_req.addr))
+      };
+
+  always @(negedge clk) begin
+    log_immediate = $urandom_range(999) < immediate_permille;
+    log_win_ready = !log_pending && $urandom_range(999) < ready_permille;
+    inj_win_ready = !pattern_pending && $urandom_range(999) < ready_permille;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_pending <= 1'b0;
+      pattern_pending <= 1'b0;
+      log_late_valid <= 1'b0;
+      inj_win_rsp_valid <= 1'b0;
+      window_answered <= 1'b0;
+      window_requested <= 1'b0;
+    end else begin
+      log_late_valid <= 1'b0;
+      inj_win_rsp_valid <= 1'b0;
+      if (log_win_rsp_valid || inj_win_rsp_valid) window_answered <= 1'b1;
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready) begin
+        window_answered  <= 1'b0;
+        window_requested <= 1'b0;
+      end
+
+      // requests, checked against the APB transfer
+      if (log_win_valid && inj_win_valid) fail("both windows requested");
+      if ((log_win_valid && log_win_ready) || (inj_win_valid && inj_win_ready)) begin
+        if (!(apb_req.psel && apb_req.penable) || !window_forwarded(
+                apb_req.pwrite, apb_req.paddr, apb_req.pstrb
+            ))
+          fail("window request without a forwarded access");
+        if (window_requested) fail("access forwarded twice");
+        if (log_win_valid != is_log_window(apb_req.paddr)) fail("request on the wrong window");
+        if ((log_win_valid ? log_win_req : inj_win_req) !== expected_window_request())
+          fail($sformatf(
+               "window request %h, expected %h",
+               log_win_valid ? log_win_req : inj_win_req,
+               expected_window_request()
+               ));
+        window_requested <= 1'b1;
+        window_requests++;
+      end
+      if (inj_win_valid && rcv.run_clear_active) fail("pattern access during a run clear");
+
+      // log window
+      if (log_win_valid && log_win_ready && log_immediate) begin
+        // answered in this cycle, see below
+      end else if (log_win_valid && log_win_ready) begin
+        log_pending <= 1'b1;
+        log_taken   <= log_win_req;
+        log_delay   <= $urandom_range(6);
+      end else if (log_pending && log_delay > 0) begin
+        log_delay <= log_delay - 1;
+      end else if (log_pending) begin
+        log_pending <= 1'b0;
+        log_late_valid <= 1'b1;
+        log_late_rsp.rdata <= log_memory[log_taken.addr];
+        log_late_rsp.err <= unit_error(LogWindow + 16'(4 * log_taken.addr));
+      end
+
+      // pattern window
+      if (inj_win_valid && inj_win_ready) begin
+        pattern_pending <= 1'b1;
+        pattern_taken   <= inj_win_req;
+        pattern_delay   <= $urandom_range(6);
+      end else if (pattern_pending && pattern_delay > 0) begin
+        pattern_delay <= pattern_delay - 1;
+      end else if (pattern_pending) begin
+        pattern_pending   <= 1'b0;
+        inj_win_rsp_valid <= 1'b1;
+        inj_win_rsp.rdata <= 32'(pattern_memory[pattern_taken.addr]);
+        inj_win_rsp.err   <= unit_error(PatternWindow + 16'(4 * pattern_taken.addr));
+        if (pattern_taken.write && !unit_error(PatternWindow + 16'(4 * pattern_taken.addr))) begin
+          pattern_memory[pattern_taken.addr] <= pattern_taken.wdata[15:0];
+        end
+      end
+    end
+  end
+
   // OUTPUT CHECKS
   always @(negedge clk) begin
     logic expected_irq;
+    logic expected_ready;
     cycle++;
     expected_irq = |(model_value(RegIrqStatus) & model_value(RegIrqEnable));
+    expected_ready = model_ready &&
+        !(apb_req.psel && apb_req.penable &&
+          window_forwarded(apb_req.pwrite, apb_req.paddr, apb_req.pstrb) && !window_answered);
     if (rst_n === 1'b1) begin
-      if (apb_rsp.pready !== model_ready) fail("PREADY differs from the model");
+      if (apb_rsp.pready !== expected_ready) fail("PREADY differs from the model");
       if (irq !== expected_irq) fail($sformatf("irq %b, expected %b", irq, expected_irq));
       if (ctl !== model_ctl()) fail($sformatf("ctl %h, expected %h", ctl, model_ctl()));
       if (cmd !== model_cmd) fail($sformatf("cmd %h, expected %h", cmd, model_cmd));
@@ -433,7 +695,7 @@ module tb_regs;
 
   // APB MASTER
   // Inputs change at the falling edge. Responses are sampled one time unit before
-  // the rising edge that ends the access phase.
+  // the rising edge, and a window access waits for PREADY.
   task automatic apb_setup(logic write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe);
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b0;
@@ -448,7 +710,10 @@ module tb_regs;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #4;
-    if (apb_rsp.pready !== 1'b1) fail("PREADY low in the access phase");
+    while (apb_rsp.pready !== 1'b1) begin
+      @(negedge clk);
+      #4;
+    end
     read_data = apb_rsp.prdata;
     error = apb_rsp.pslverr;
     @(posedge clk);
@@ -459,8 +724,14 @@ module tb_regs;
 
   // Every access phase is checked against the model here, at the sample point.
   always @(negedge clk) begin
+    logic expected_clear;
     #4;
-    if (rst_n && apb_req.psel && apb_req.penable) check_response();
+    if (rst_n && apb_req.psel && apb_req.penable && apb_rsp.pready) check_response();
+    expected_clear = rcv.counter_clear || (apb_req.psel && apb_req.penable && apb_req.pwrite
+        && apb_req.paddr == RegCmd && apb_req.pwdata[2]
+        && !model_error(1'b1, apb_req.paddr, apb_req.pwdata, apb_req.pstrb));
+    if (rst_n && counter_clear !== expected_clear)
+      fail($sformatf("counter_clear %b, expected %b", counter_clear, expected_clear));
   end
 
   task automatic check_response();
@@ -523,11 +794,17 @@ module tb_regs;
   task automatic quiet_inputs();
     stat = '0;
     stat.run_idle = 1'b1;
-    viol_valid = 1'b0;
-    viol = '0;
+    rcv = '0;
+    log_valid = 1'b0;
+    log_entry = '0;
+    log_overflow = 1'b0;
     link_ev = '{default: '0};
     events = '0;
   endtask
+
+  function automatic tev_fsm_t random_fsm();
+    return tev_fsm_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+  endfunction
 
   function automatic logic chance(int unsigned permille);
     return $urandom_range(999) < permille;
@@ -535,8 +812,19 @@ module tb_regs;
 
   task automatic random_inputs();
     int unsigned chosen;
-    viol_valid = chance(event_permille);
-    viol = viol_rpt_t'({$urandom, $urandom, $urandom});
+    log_valid = chance(event_permille);
+    log_entry = trig_log_t'({$urandom, $urandom});
+    log_overflow = chance(event_permille / 8);
+    fsm = random_fsm();
+    if (chance(100)) rcv.busy = !rcv.busy;
+    // A run clear starts only after the write that requests it has completed.
+    if (chance(50) && (rcv.run_clear_active || !apb_req.psel)) begin
+      rcv.run_clear_active = !rcv.run_clear_active;
+    end
+    rcv.builder_reset_done = chance(event_permille / 8);
+    rcv.link_reset_done = chance(event_permille / 8);
+    rcv.run_clear_done = chance(event_permille / 8);
+    rcv.counter_clear = chance(5);
     for (int link = 0; link < NumLinks; link++) begin
       for (int kind = 0; kind < LinkEvents; kind++) begin
         link_ev[link][kind] = chance(event_permille / 4);
@@ -591,7 +879,9 @@ module tb_regs;
       if (entry.access == ACCESS_NONE) read_error(16'(4 * word));
       else read_expect(16'(4 * word), entry.reset);
     end
-    for (int addr = 'h500; addr < 'h10000; addr += 'h3F4) read_error(16'(addr));
+    for (int addr = 'h500; addr < 'h10000; addr += 'h3F4) begin
+      if (!is_window(16'(addr))) read_error(16'(addr));
+    end
     read_error('hFFFC);
     read_error('h0001);
     read_error('h0006);
@@ -634,8 +924,11 @@ module tb_regs;
     // WO: read as zero, a write is a one-cycle pulse
     read_expect(RegCmd, 0);
     read_expect(RegLinkReset, 0);
-    write_expect(RegCmd, CmdHaltClear | CmdBuilderReset, 1'b0);
-    if (cmd !== tev_cmd_t'{halt_clear: 1'b1, builder_reset: 1'b1, link_reset: '0})
+    write_expect(RegCmd, CmdHaltClear | CmdBuilderReset, 1'b1);
+    write_expect(RegCmd, CmdBuilderReset | CmdCounterClear, 1'b0);
+    if (cmd !== tev_cmd_t
+'{run_clear: 1'b0, halt_clear: 1'b0, builder_reset: 1'b1, link_reset: '0}
+        )
       fail("CMD pulse missing");
     @(posedge clk);
     #1;
@@ -735,8 +1028,8 @@ module tb_regs;
     stat.busy_causes = 5'b10101;
     events.l0_busy = 1'b1;
     link_ev[3][6] = 1'b1;
-    viol_valid = 1'b1;
-    viol.code = 4'd11;
+    log_valid = 1'b1;
+    log_entry.code = 4'd11;
     repeat (cycles) @(negedge clk);
     quiet_inputs();
     write_expect(RegCtrl, 0, 1'b0);
@@ -794,7 +1087,8 @@ module tb_regs;
         evt_read: 1'b1,
         evt_discarded: 1'b1
     };
-    viol_valid = 1'b1;
+    log_valid = 1'b1;
+    log_entry.code = 4'd3;
     link_ev = '{default: '1};
     write_expect(RegCtrl, 1, 1'b0);
     fork
@@ -853,13 +1147,15 @@ module tb_regs;
     for (int round = 0; round < SaturatingMax + 2; round++) begin
       for (int code = 0; code < 16; code++) begin
         @(negedge clk);
-        viol_valid = 1'b1;
-        viol.code  = 4'(code);
+        log_valid = 1'b1;
+        log_entry.code = 4'(code);
       end
     end
     @(negedge clk);
-    viol_valid = 1'b0;
-    for (int code = 0; code < 16; code++) read_expect(RegViolCount + 16'(4 * code), SaturatingMax);
+    log_valid = 1'b0;
+    for (int code = 0; code < 16; code++) begin
+      read_expect(RegViolCount + 16'(4 * code), counted_code(4'(code)) ? SaturatingMax : 0);
+    end
 
     write_expect(RegCmd, CmdCounterClear, 1'b0);
     read_expect(link_err_addr(5, 5), 0);
@@ -868,10 +1164,35 @@ module tb_regs;
 
   task automatic pulse_viol();
     @(negedge clk);
-    viol_valid = 1'b1;
-    viol.code  = 4'd6;
+    log_valid = 1'b1;
+    log_entry.code = 4'd6;
     @(negedge clk);
-    viol_valid = 1'b0;
+    log_valid = 1'b0;
+  endtask
+
+  // Drive the source of IRQ_STATUS bit bit_index for one cycle, from the falling edge.
+  task automatic source_on(int unsigned bit_index);
+    case (bit_index)
+      0: begin
+        log_valid = 1'b1;
+        log_entry.code = 4'd9;
+      end
+      1: link_ev[0][7] = 1'b1;
+      2: stat.halted = 1'b1;
+      3: rcv.builder_reset_done = 1'b1;
+      4: rcv.link_reset_done = 1'b1;
+      5: rcv.run_clear_done = 1'b1;
+      default: log_overflow = 1'b1;
+    endcase
+  endtask
+
+  task automatic sources_off();
+    log_valid = 1'b0;
+    link_ev[0][7] = 1'b0;
+    rcv.builder_reset_done = 1'b0;
+    rcv.link_reset_done = 1'b0;
+    rcv.run_clear_done = 1'b0;
+    log_overflow = 1'b0;
   endtask
 
   task automatic test_irq();
@@ -885,6 +1206,14 @@ module tb_regs;
     read_expect(RegIrqStatus, IrqViolation);
     write_expect(RegIrqStatus, IrqViolation, 1'b0);
     if (irq !== 1'b0) fail("irq high after W1C");
+    read_expect(RegIrqStatus, 0);
+
+    // a log entry without a violation code is no violation
+    @(negedge clk);
+    log_valid = 1'b1;
+    log_entry.code = 4'd0;
+    @(negedge clk);
+    log_valid = 1'b0;
     read_expect(RegIrqStatus, 0);
 
     // a section pulse alone is not a link error
@@ -917,34 +1246,27 @@ module tb_regs;
     @(negedge clk);
     read_expect(RegIrqStatus, IrqHalt);
     write_expect(RegIrqStatus, IrqHalt, 1'b0);
+    stat.halted = 1'b0;
 
-    // reset done on the falling edges
-    @(negedge clk);
-    stat.builder_reset_active = 1'b1;
-    stat.link_reset_active = 12'b0110;
-    idle(3);
-    read_expect(RegIrqStatus, 0);
-    stat.builder_reset_active = 1'b0;
-    idle(1);
-    read_expect(RegIrqStatus, IrqBuilderResetDone);
-    stat.link_reset_active = 12'b0100;
-    idle(1);
-    read_expect(RegIrqStatus, IrqBuilderResetDone | IrqLinkResetDone);
-    write_expect(RegIrqStatus, IrqLinkResetDone, 1'b0);
-    read_expect(RegIrqStatus, IrqBuilderResetDone);
-    stat.link_reset_active = 12'b0000;
-    idle(1);
-    read_expect(RegIrqStatus, IrqBuilderResetDone | IrqLinkResetDone);
-    write_expect(RegIrqStatus, IrqAll, 1'b0);
+    // recovery done pulses and log overflow, one at a time
+    for (int bit_index = 3; bit_index < 7; bit_index++) begin
+      @(negedge clk);
+      source_on(bit_index);
+      @(negedge clk);
+      sources_off();
+      read_expect(RegIrqStatus, 32'(1) << bit_index);
+      write_expect(RegIrqStatus, IrqAll, 1'b0);
+    end
 
     // a new event in the cycle of its W1C keeps the bit set
     fork
       write_expect(RegIrqStatus, IrqViolation | IrqLinkError, 1'b0);
       begin
         repeat (2) @(negedge clk);
-        viol_valid = 1'b1;
+        log_valid = 1'b1;
+        log_entry.code = 4'd13;
         @(negedge clk);
-        viol_valid = 1'b0;
+        log_valid = 1'b0;
       end
     join
     read_expect(RegIrqStatus, IrqViolation);
@@ -953,10 +1275,8 @@ module tb_regs;
     read_expect(RegIrqStatus, 0);
 
     // the same for every bit, one source at a time
-    for (int bit_index = 0; bit_index < 5; bit_index++) begin
+    for (int bit_index = 0; bit_index < 7; bit_index++) begin
       @(negedge clk);
-      stat.builder_reset_active = 1'b1;
-      stat.link_reset_active = 12'h800;
       stat.halted = 1'b0;
       @(negedge clk);
       read_expect(RegIrqStatus, 0);
@@ -966,16 +1286,9 @@ module tb_regs;
         write_expect(RegIrqStatus, IrqAll, 1'b0);
         begin
           repeat (2) @(negedge clk);
-          case (bit_index)
-            0: viol_valid = 1'b1;
-            1: link_ev[0][7] = 1'b1;
-            2: stat.halted = 1'b1;
-            3: stat.builder_reset_active = 1'b0;
-            default: stat.link_reset_active = 12'h000;
-          endcase
+          source_on(bit_index);
           @(negedge clk);
-          viol_valid = 1'b0;
-          link_ev[0][7] = 1'b0;
+          sources_off();
         end
       join
       read_expect(RegIrqStatus, 32'(1) << bit_index);
@@ -988,19 +1301,10 @@ module tb_regs;
   // Raise one source and clear its bit again, so the next event is the only one.
   task automatic pulse_source(int unsigned bit_index);
     @(negedge clk);
-    case (bit_index)
-      0: viol_valid = 1'b1;
-      1: link_ev[0][7] = 1'b1;
-      2: stat.halted = 1'b1;
-      3: stat.builder_reset_active = 1'b0;
-      default: stat.link_reset_active = 12'h000;
-    endcase
+    source_on(bit_index);
     @(negedge clk);
-    viol_valid = 1'b0;
-    link_ev[0][7] = 1'b0;
+    sources_off();
     stat.halted = 1'b0;
-    stat.builder_reset_active = 1'b1;
-    stat.link_reset_active = 12'h800;
     @(negedge clk);
     if (irq !== 1'b1) fail($sformatf("irq low after source %0d", bit_index));
     write_expect(RegIrqStatus, IrqAll, 1'b0);
@@ -1079,11 +1383,178 @@ module tb_regs;
     rst_n = 1'b1;
     apb_setup(1'b1, RegCmd, CmdHaltClear, 4'b1111);
     apb_finish(read_data, error);
-    if (error || cmd !== tev_cmd_t'{halt_clear: 1'b1, builder_reset: 1'b0, link_reset: '0})
+    if (error || cmd !== tev_cmd_t
+'{run_clear: 1'b0, halt_clear: 1'b1, builder_reset: 1'b0, link_reset: '0}
+        )
       fail("CMD write in the first cycle after reset");
     read_expect(RegCtrl, 0);
     read_expect(RegRunCycles, 0);
     read_expect(RegOrbitLen, 3564);
+  endtask
+
+  // CMD.SNAPSHOT captures the FSM states of its access phase, a halt captures once
+  // and freezes until HALTED falls, and SNAPSHOT requests are ignored while frozen.
+  task automatic snapshot_expect(tev_fsm_t value);
+    logic [159:0] bits;
+    bits = snapshot_bits(value);
+    for (int word = 0; word < 5; word++)
+      read_expect(RegSnapshot + 16'(4 * word), bits[32*word+:32]);
+  endtask
+
+  task automatic test_snapshot();
+    tev_fsm_t captured;
+    read_expect(RegSnapStatus, 0);
+    for (int round = 0; round < 20; round++) begin
+      // a new value in every cycle, so the model pins the capture cycle
+      fork
+        write_expect(RegCmd, CmdSnapshot | (round[0] ? CmdCounterClear : 0), 1'b0);
+        repeat (4) begin
+          @(negedge clk);
+          #1;
+          fsm = random_fsm();
+        end
+      join
+      read_expect(RegSnapStatus, 1);
+      snapshot_expect(model_snapshot);
+      if (model_snapshot === captured) fail("snapshot model did not capture");
+      captured = model_snapshot;
+    end
+
+    // halt capture, then requests ignored while frozen
+    @(negedge clk);
+    stat.halted = 1'b1;
+    fsm = random_fsm();
+    captured = fsm;
+    @(negedge clk);
+    fsm = random_fsm();
+    read_expect(RegSnapStatus, 3);
+    snapshot_expect(captured);
+    write_expect(RegCmd, CmdSnapshot, 1'b0);
+    snapshot_expect(captured);
+
+    // the freeze ends in the cycle after HALTED falls, so a request in the cycle in
+    // which it falls is still ignored
+    fork
+      write_expect(RegCmd, CmdSnapshot, 1'b0);
+      begin
+        repeat (2) @(negedge clk);
+        #1;
+        stat.halted = 1'b0;
+      end
+    join
+    snapshot_expect(captured);
+    read_expect(RegSnapStatus, 1);
+    write_expect(RegCmd, CmdSnapshot, 1'b0);
+    snapshot_expect(fsm);
+
+    // SNAPSHOT in the cycle HALTED rises: one capture of that cycle
+    fork
+      write_expect(RegCmd, CmdSnapshot, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        #1;
+        stat.halted = 1'b1;
+        fsm = random_fsm();
+        captured = fsm;
+        @(negedge clk);
+        #1;
+        fsm = random_fsm();
+      end
+    join
+    snapshot_expect(captured);
+    read_expect(RegSnapStatus, 3);
+    stat.halted = 1'b0;
+  endtask
+
+  // Recovery requests are refused while RECOVERY_BUSY is set and when a write
+  // carries two of them, and nothing of a refused write acts.
+  task automatic test_refusal();
+    logic [31:0] data;
+    for (int round = 0; round < 400; round++) begin
+      @(negedge clk);
+      rcv.busy = chance(500);
+      fsm = random_fsm();
+      data = $urandom & 32'h1F;
+      if (chance(300)) begin
+        data = $urandom;
+        write_expect(RegLinkReset, data, request_refused(RegLinkReset, data));
+      end else begin
+        write_expect(RegCmd, data, model_error(1'b1, RegCmd, data, 4'b1111));
+      end
+      read_expect(RegStatus, status_word());
+      read_expect(RegSnapStatus, model_read(RegSnapStatus));
+      read_expect(RegDtTotal, model_dt_total);
+    end
+    rcv.busy = 1'b0;
+  endtask
+
+  // Every counter is cleared by the recovery controller's counter_clear.
+  task automatic test_rcv_clear();
+    @(negedge clk);
+    stat.busy = 1'b1;
+    stat.busy_causes = '1;
+    link_ev = '{default: '1};
+    log_valid = 1'b1;
+    log_entry.code = 4'd12;
+    events.evt_read = 1'b1;
+    events.acq_done = 1'b1;
+    events.acq_cycles = 16'd500;
+    idle(30);
+    rcv.counter_clear = 1'b1;
+    @(negedge clk);
+    rcv.counter_clear = 1'b0;
+    quiet_inputs();
+    read_expect(RegDtTotal, 0);
+    read_expect(RegDtSlot, 0);
+    read_expect(RegEventsRead, 0);
+    read_expect(RegAcqMax, 0);
+    read_expect(RegViolCount + 4 * 12, 0);
+    for (int link = 0; link < NumLinks; link++) begin
+      for (int kind = 0; kind < LinkEvents; kind++) read_expect(link_err_addr(link, kind), 0);
+    end
+  endtask
+
+  // Window accesses with slow and refusing units, local refusals, and the pattern
+  // window held during a run clear.
+  task automatic test_windows();
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] read_data;
+    logic        error;
+    for (int round = 0; round < 600; round++) begin
+      ready_permille = chance(200) ? 50 : 700;
+      addr = chance(500) ? LogWindow + 16'(4 * $urandom_range('h3FF)) :
+          PatternWindow + 16'(4 * $urandom_range('hBFF));
+      if (chance(100)) addr = LogFirstUnmapped + 16'(4 * $urandom_range(8));
+      if (chance(50)) addr = PatternWindow + 16'h1C00 + 16'h3FC;
+      data = $urandom;
+      if (chance(500)) begin
+        write_expect(addr, data, model_error(1'b1, addr, data, 4'b1111));
+        if (chance(100)) write_expect(addr, data, 1'b1, 4'($urandom_range(14)));
+      end else begin
+        apb_transfer(1'b0, addr, 0, 4'b0000, read_data, error);
+      end
+      if (chance(50)) read_error(addr + 16'($urandom_range(3, 1)));
+    end
+
+    // a pattern access waits while RUN_CLEAR_ACTIVE is set, a log access does not
+    ready_permille = 1000;
+    @(negedge clk);
+    rcv.run_clear_active = 1'b1;
+    fork
+      write_expect(PatternWindow + 16'h0804, 32'h0000_1234, 1'b0);
+      begin
+        idle(40);
+        if (apb_rsp.pready !== 1'b0) fail("pattern access served during a run clear");
+        rcv.run_clear_active = 1'b0;
+      end
+    join
+    rcv.run_clear_active = 1'b1;
+    read_expect(LogWindow + 16'h0010, log_memory[4]);
+    rcv.run_clear_active = 1'b0;
+    read_expect(PatternWindow + 16'h0804, 32'h0000_1234);
+    $display("%0d window requests", window_requests);
   endtask
 
   // Random accesses against the model, with random status inputs.
@@ -1111,13 +1582,18 @@ module tb_regs;
         1: addr = 16'($urandom);
         2: addr = RegCtrl;
         3: addr = RegIrqStatus;
-        4: addr = RegCmd;
+        4: addr = chance(500) ? RegCmd : RegLinkReset;
+        5: addr = LogWindow + 16'($urandom_range('hFFF) & 'hFFC | (chance(50) ? 1 : 0));
+        6: addr = PatternWindow + 16'($urandom_range('h2FFF) & 'h3FFC);
+        7: addr = RegSnapshot + 16'(4 * $urandom_range(5));
         default: addr = listed[$urandom_range(listed.size()-1)];
       endcase
       write = chance(500);
       data  = $urandom;
       if (is_link_cap(addr) && chance(700)) data = 32'($urandom_range(2050));
       if (addr == RegCmd && chance(900)) data &= ~CmdCounterClear;
+      if (addr == RegCmd && chance(700))
+        data &= ~(CmdRequests & ~(CmdRequests << $urandom_range(2)));
       if (addr == RegCtrl) data &= 32'h3;
       strobe = chance(900) ? 4'b1111 : 4'($urandom);
       apb_transfer(write, addr, data, strobe, read_data, error);
@@ -1140,6 +1616,12 @@ module tb_regs;
     cycle = 0;
     stimulus_random = 1'b0;
     event_permille = 0;
+    ready_permille = 500;
+    immediate_permille = 200;
+    window_requests = 0;
+    fsm = '0;
+    foreach (log_memory[index]) log_memory[index] = $urandom;
+    foreach (pattern_memory[index]) pattern_memory[index] = 16'($urandom);
     quiet_inputs();
     reset_block();
     case (test)
@@ -1150,6 +1632,10 @@ module tb_regs;
       "saturation": test_saturation();
       "irq": test_irq();
       "reset": test_reset();
+      "snapshot": test_snapshot();
+      "refusal": test_refusal();
+      "rcv_clear": test_rcv_clear();
+      "windows": test_windows();
       "random": test_random(20_000);
       default: fail({"unknown test ", test});
     endcase

@@ -1,0 +1,6 @@
+rtl/tev_pkg.sv
+rtl/common/tev_reset_sync.sv
+rtl/tev_counters.sv
+rtl/tev_regs.sv
+rtl/tev_recovery.sv
+dv/recovery/tb_recovery.sv
