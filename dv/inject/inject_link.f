@@ -1,0 +1,9 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+rtl/common/tev_fifo.sv
+rtl/common/tev_ram_sp.sv
+rtl/tev_pattern_lane.sv
+rtl/tev_link_parse.sv
+rtl/tev_link_store.sv
+rtl/tev_link_rx.sv
+dv/inject/tb_inject_link.sv

@@ -1,0 +1,355 @@
+module tb_inject_link;
+
+  import tev_pkg::*;
+
+  localparam tev_cfg_t Cfg = TevCfgDefault;
+  localparam int unsigned PatternWords = 256;
+  localparam int unsigned DeadlineCycles = 3000;
+  localparam int unsigned EndToHeader = 3;  // two cycles without a word in between
+  localparam int unsigned WatchdogCycles = 3_000_000;
+
+  // DUT: one injector lane in front of a link receiver
+  logic                                          clk;
+  logic                                          rst_n;
+  inj_ctl_t                                      ctl;
+  bc_cnt_t                                       bc_offset;
+  bc_cnt_t                                       orbit_len;
+  sec_len_t                                      cap;
+  link_exp_t                                     exp;
+  link_in_t                                      ext_in;
+  link_in_t                                      rx_in;
+  logic                                          host_en;
+  logic                                          host_write;
+  logic        [                            7:0] host_addr;
+  link_word_t                                    host_wdata;
+  link_word_t                                    host_rdata;
+  fsm_state_t                                    lane_fsm;
+  fsm_state_t                                    link_fsm;
+  logic                                          reset_active;
+  logic                                          adv;
+  logic                                          page_req;
+  logic                                          page_grant;
+  page_t                                         grant_page;
+  logic                                          next_wr_valid;
+  next_wr_t                                      next_wr;
+  logic                                          mem_wr_valid;
+  mem_wr_req_t                                   mem_wr;
+  logic        [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level;
+  logic                                          close_valid;
+  sec_close_t                                    close;
+  link_ev_t                                      events;
+
+  tev_pattern_lane u_lane (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctl       (ctl),
+      .bc_offset (bc_offset),
+      .orbit_len (orbit_len),
+      .exp       (exp),
+      .ext_in    (ext_in),
+      .link_out  (rx_in),
+      .host_en   (host_en),
+      .host_write(host_write),
+      .host_addr (host_addr),
+      .host_wdata(host_wdata),
+      .host_rdata(host_rdata),
+      .fsm       (lane_fsm)
+  );
+
+  tev_link_rx #(
+      .Cfg(Cfg)
+  ) u_link_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_enable    (1'b1),
+      .cap          (cap),
+      .bc_offset    (bc_offset),
+      .orbit_len    (orbit_len),
+      .reset_req    (1'b0),
+      .reset_active (reset_active),
+      .link_in      (rx_in),
+      .exp          (exp),
+      .adv          (adv),
+      .page_req     (page_req),
+      .page_grant   (page_grant),
+      .grant_page   (grant_page),
+      .next_wr_valid(next_wr_valid),
+      .next_wr      (next_wr),
+      .next_wr_ready(1'b1),
+      .mem_wr_valid (mem_wr_valid),
+      .mem_wr       (mem_wr),
+      .mem_wr_ready (1'b1),
+      .fifo_level   (fifo_level),
+      .close_valid  (close_valid),
+      .close        (close),
+      .close_ready  (1'b1),
+      .events       (events),
+      .fsm          (link_fsm)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  string       test;
+  string       test_name;
+  int unsigned seed;
+  int unsigned cycle;
+
+  function automatic void fail(string reason);
+    $display("FAIL %s: %s", test_name, reason);
+    $fatal(1);
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // SPARE PAGES
+  // Pages are granted one cycle after they are asked for, numbered in turn.
+  logic grant_armed;
+
+  assign page_grant = page_req && grant_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_armed <= 1'b0;
+      grant_page  <= '0;
+    end else begin
+      grant_armed <= page_req && !page_grant;
+      if (page_grant) grant_page <= grant_page + 1'b1;
+    end
+  end
+
+  // EXPECTED RESULTS
+  // The outcome of every played section at the receiver, from the fault table of the
+  // specification.
+  typedef struct {
+    slot_t       slot;
+    evt_cnt_t    evt;
+    bc_cnt_t     bc;
+    bit          rejected;
+    inj_ctl_t    control;
+    int unsigned since;     // cycle in which it became the expected event
+  } event_t;
+
+  typedef struct {
+    slot_t      slot;
+    sec_len_t   len;
+    sec_flags_t flags;
+  } close_t;
+
+  event_t      queue          [$];
+  close_t      closes_expected[$];
+  int unsigned counts_expected[8];
+  int unsigned counts_seen    [8];
+  int unsigned closes_seen;
+  evt_cnt_t    next_evt;
+  bit          head_timed_out;
+  int unsigned end_cycle;
+  bit          next_waiting;
+  int unsigned gaps_checked;
+
+  function automatic close_t expected_close(event_t event_item);
+    close_t   result;
+    inj_ctl_t control;
+    control = event_item.control;
+    result.slot = event_item.slot;
+    result.len = '0;
+    result.flags = '0;
+    if (control.bad_header) begin
+      result.flags[FLAG_MISSING] = 1'b1;
+      counts_expected[LINK_EV_MISSING]++;
+      counts_expected[LINK_EV_STRAY] += int'(control.length) + (control.drop_end ? 1 : 3);
+    end else begin
+      if (control.drop_end) begin
+        result.flags[FLAG_TIMEOUT] = 1'b1;
+        counts_expected[LINK_EV_TIMEOUT]++;
+      end
+      if (!event_item.rejected) begin
+        result.len = (int'(control.length) > int'(cap)) ? cap : sec_len_t'(control.length);
+        if (int'(control.length) > int'(cap)) begin
+          result.flags[FLAG_TRUNCATED] = 1'b1;
+          counts_expected[LINK_EV_TRUNCATED]++;
+        end
+        if (control.code_err && control.length != 0) begin
+          result.flags[FLAG_CODE_ERR] = 1'b1;
+          counts_expected[LINK_EV_CODE_ERR]++;
+        end
+      end
+    end
+    counts_expected[LINK_EV_SECTION]++;
+    return result;
+  endfunction
+
+  function automatic inj_ctl_t random_ctl();
+    inj_ctl_t value;
+    value            = '0;
+    value.self_test  = 1'b1;
+    value.length     = InjLengthWidth'(chance(10) ? 0 : pick(1, 200));
+    value.idle       = InjIdleWidth'(pick(0, 3));
+    value.drop_end   = chance(20);
+    value.bad_header = chance(20);
+    value.code_err   = chance(30);
+    return value;
+  endfunction
+
+  function automatic link_exp_t exp_of_head();
+    link_exp_t value;
+    value = '0;
+    if (queue.size() != 0) begin
+      value.valid     = 1'b1;
+      value.slot      = queue[0].slot;
+      value.evt       = queue[0].evt;
+      value.bc        = queue[0].bc;
+      value.enabled   = 1'b1;
+      value.rejected  = queue[0].rejected;
+      value.timed_out = head_timed_out;
+      if (queue.size() > 1) begin
+        value.next_valid = 1'b1;
+        value.next_evt   = queue[1].evt;
+        value.next_bc    = queue[1].bc;
+      end
+    end
+    return value;
+  endfunction
+
+  // CLOCKED MODEL
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > WatchdogCycles) fail("watchdog");
+
+      foreach (counts_seen[index]) if (events[index]) counts_seen[index]++;
+
+      // gap from a second END word to the next HEADER, when the next event waits
+      if (rx_in.valid && rx_in.ctrl && rx_in.data == 16'h2000 && lane_fsm == 4'd7) begin
+        end_cycle = cycle;
+        next_waiting = queue.size() > 1 && !queue[0].control.bad_header;
+      end
+      if (rx_in.valid && rx_in.ctrl && rx_in.data[15:12] == 4'h1) begin
+        if (next_waiting && cycle - end_cycle != EndToHeader) begin
+          fail($sformatf("HEADER %0d cycles after the second END word", cycle - end_cycle));
+        end
+        if (next_waiting) gaps_checked++;
+        next_waiting = 1'b0;
+      end
+
+      if (close_valid) begin
+        close_t expected;
+        if (closes_expected.size() == 0) fail("close without an expected section");
+        expected = closes_expected.pop_front();
+        if (close.slot != expected.slot || close.desc.len != expected.len ||
+            close.desc.flags != expected.flags) begin
+          fail($sformatf(
+               "close of slot %0d length %0d flags %02h, expected slot %0d length %0d flags %02h",
+               close.slot,
+               close.desc.len,
+               close.desc.flags,
+               expected.slot,
+               expected.len,
+               expected.flags
+               ));
+        end
+        closes_seen++;
+      end
+
+      // the receiver closes the expected event; the next one shows from the next cycle
+      if (adv) begin
+        if (queue.size() == 0) fail("close without an expected event");
+        void'(queue.pop_front());
+        head_timed_out = 1'b0;
+        if (queue.size() != 0) queue[0].since = cycle;
+      end else if (queue.size() != 0 && cycle - queue[0].since >= DeadlineCycles) begin
+        head_timed_out = 1'b1;
+      end
+      exp <= exp_of_head();
+      ctl <= (queue.size() != 0) ? queue[0].control : '0;
+    end
+  end
+
+  task automatic push_event();
+    event_t fresh;
+    fresh.slot     = slot_t'(next_evt);
+    fresh.evt      = next_evt;
+    fresh.bc       = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
+    fresh.rejected = chance(15);
+    fresh.control  = random_ctl();
+    fresh.since    = cycle;
+    next_evt++;
+    closes_expected.push_back(expected_close(fresh));
+    queue.push_back(fresh);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "inject_link";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    closes_seen = 0;
+    gaps_checked = 0;
+    next_waiting = 1'b0;
+    end_cycle = 0;
+    foreach (counts_expected[index]) begin
+      counts_expected[index] = 0;
+      counts_seen[index] = 0;
+    end
+    head_timed_out = 1'b0;
+    next_evt = evt_cnt_t'($urandom);
+    orbit_len = bc_cnt_t'(pick(100, 3564));
+    bc_offset = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
+    cap = sec_len_t'(pick(60, 250));
+    ctl = '0;
+    exp = '0;
+    ext_in = '0;
+    host_en = 1'b0;
+    host_write = 1'b0;
+    host_addr = '0;
+    host_wdata = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // pattern through the RAM port of the lane
+    for (int unsigned index = 0; index < PatternWords; index++) begin
+      @(negedge clk);
+      host_en    = 1'b1;
+      host_write = 1'b1;
+      host_addr  = 8'(index);
+      host_wdata = link_word_t'($urandom);
+    end
+    @(negedge clk);
+    host_en = 1'b0;
+
+    repeat (300) begin
+      while (queue.size() >= 4) @(posedge clk);
+      @(posedge clk);
+      push_event();
+      repeat (pick(0, 200)) @(posedge clk);
+    end
+    while (queue.size() != 0 || closes_expected.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    foreach (counts_seen[index]) begin
+      if (counts_seen[index] != counts_expected[index]) begin
+        fail($sformatf(
+             "link counter %0d is %0d, expected %0d",
+             index,
+             counts_seen[index],
+             counts_expected[index]
+             ));
+      end
+    end
+    if (gaps_checked == 0) fail("no section followed a waiting event");
+    $display("%s: %0d closes, %0d gaps checked, counters %p", test_name, closes_seen, gaps_checked,
+             counts_seen);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
