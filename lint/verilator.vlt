@@ -14,3 +14,7 @@ lint_off -rule UNUSEDSIGNAL -file "*tev_pkg.sv" -match "*function variable*"
 // The synchronizer output is the block's reset, so the same waiver applies to the
 // flop that drives it.
 lint_off -rule SYNCASYNCNET -file "*tev_reset_sync.sv" -match "*stages*"
+
+// An output connected explicitly to nothing, as in .released (), is one the
+// instance does not need. Ports left out of the connection list still warn.
+lint_off -rule PINCONNECTEMPTY -file "*" -match "*released*"

@@ -22,4 +22,8 @@ rtl/tev_bld_lines.sv
 rtl/tev_bld_pack.sv
 rtl/tev_builder.sv
 rtl/tev_rdo.sv
+rtl/tev_pattern_lane.sv
+rtl/tev_pattern_inj.sv
+rtl/tev_trig_log.sv
+rtl/tev_recovery.sv
 rtl/tev_top.sv

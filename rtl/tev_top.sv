@@ -23,38 +23,130 @@ module tev_top
   localparam int unsigned FifoLevelWidth = $clog2(Cfg.LineFifoDepth + 1);
 
   // RESET
+  // The register file, recovery controller, readout interface and trigger log run on
+  // the power-on reset. Every other unit runs on the core reset, which a run clear
+  // also pulses.
   logic rst_sync_n;
+  logic core_rst_n;
+  logic core_clear;
+  logic core_released;
 
   tev_reset_sync u_reset_sync (
       .clk        (clk),
       .async_rst_n(rst_n),
-      .sync_rst_n (rst_sync_n)
+      .clear      (1'b0),
+      .sync_rst_n (rst_sync_n),
+      .released   ()
+  );
+
+  tev_reset_sync u_core_reset_sync (
+      .clk        (clk),
+      .async_rst_n(rst_n),
+      .clear      (core_clear),
+      .sync_rst_n (core_rst_n),
+      .released   (core_released)
   );
 
   // REGISTER FILE
   tev_ctl_t  ctl;
   tev_cmd_t  cmd;
+  tev_rcv_t  rcv;
   tev_stat_t stat;
   tev_evt_t  events;
-  logic      viol_valid;
-  viol_rpt_t viol;
-  link_ev_t  link_ev    [Cfg.NumLinks];
+  tev_fsm_t  fsm;
+  logic      log_valid;
+  trig_log_t log_entry;
+  trig_msg_t log_msg;
+  logic      log_overflow;
+  logic      counter_clear;
+  link_ev_t  link_ev           [Cfg.NumLinks];
+  logic      log_win_valid;
+  win_req_t  log_win_req;
+  logic      log_win_ready;
+  logic      log_win_rsp_valid;
+  win_rsp_t  log_win_rsp;
+  logic      inj_win_valid;
+  win_req_t  inj_win_req;
+  logic      inj_win_ready;
+  logic      inj_win_rsp_valid;
+  win_rsp_t  inj_win_rsp;
 
   tev_regs #(
       .Cfg(Cfg)
   ) u_regs (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .apb_req   (apb_req),
-      .apb_rsp   (apb_rsp),
-      .ctl       (ctl),
-      .cmd       (cmd),
-      .stat      (stat),
-      .viol_valid(viol_valid),
-      .viol      (viol),
-      .link_ev   (link_ev),
-      .events    (events),
-      .irq       (irq)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .apb_req          (apb_req),
+      .apb_rsp          (apb_rsp),
+      .ctl              (ctl),
+      .cmd              (cmd),
+      .rcv              (rcv),
+      .stat             (stat),
+      .log_valid        (log_valid),
+      .log              (log_entry),
+      .log_overflow     (log_overflow),
+      .counter_clear    (counter_clear),
+      .fsm              (fsm),
+      .link_ev          (link_ev),
+      .events           (events),
+      .log_win_valid    (log_win_valid),
+      .log_win_req      (log_win_req),
+      .log_win_ready    (log_win_ready),
+      .log_win_rsp_valid(log_win_rsp_valid),
+      .log_win_rsp      (log_win_rsp),
+      .inj_win_valid    (inj_win_valid),
+      .inj_win_req      (inj_win_req),
+      .inj_win_ready    (inj_win_ready),
+      .inj_win_rsp_valid(inj_win_rsp_valid),
+      .inj_win_rsp      (inj_win_rsp),
+      .irq              (irq)
+  );
+
+  // RECOVERY CONTROLLER
+  logic       halt_clear;
+  logic       builder_reset_req;
+  logic       builder_reset_active;
+  link_mask_t link_reset_req;
+  link_mask_t link_reset_active_mask;
+  logic       rdo_abort;
+  logic       recovery_active;
+  logic       fill_done;
+
+  tev_recovery #(
+      .Cfg(Cfg)
+  ) u_recovery (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .req                 (cmd),
+      .rcv                 (rcv),
+      .halt_clear          (halt_clear),
+      .builder_reset_req   (builder_reset_req),
+      .builder_reset_active(builder_reset_active),
+      .link_reset_req      (link_reset_req),
+      .link_reset_active   (link_reset_active_mask),
+      .core_clear          (core_clear),
+      .core_rst_n          (core_released),
+      .fill_done           (fill_done),
+      .rdo_abort           (rdo_abort),
+      .recovery_active     (recovery_active),
+      .fsm                 (fsm.recovery)
+  );
+
+  // TRIGGER LOG
+  tev_trig_log u_trig_log (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .log_valid    (log_valid),
+      .log          (log_entry),
+      .log_msg      (log_msg),
+      .halted       (stat.halted),
+      .clear        (counter_clear),
+      .win_valid    (log_win_valid),
+      .win_req      (log_win_req),
+      .win_ready    (log_win_ready),
+      .win_rsp_valid(log_win_rsp_valid),
+      .win_rsp      (log_win_rsp),
+      .overflow     (log_overflow)
   );
 
   // LINK RECEIVERS
@@ -74,21 +166,42 @@ module tev_top
   logic        [  Cfg.NumLinks-1:0] close_valid;
   sec_close_t                       close             [Cfg.NumLinks];
   logic        [  Cfg.NumLinks-1:0] close_ready;
-  logic                             fill_done;
+
+  // PATTERN INJECTOR
+  link_in_t                         rx_in             [Cfg.NumLinks];
+
+  tev_pattern_inj #(
+      .Cfg(Cfg)
+  ) u_pattern_inj (
+      .clk          (clk),
+      .rst_n        (core_rst_n),
+      .ctl          (ctl.inj),
+      .bc_offset    (ctl.bc_offset),
+      .orbit_len    (ctl.orbit_len),
+      .exp          (link_exp),
+      .ext_in       (link_in),
+      .link_out     (rx_in),
+      .win_valid    (inj_win_valid),
+      .win_req      (inj_win_req),
+      .win_ready    (inj_win_ready),
+      .win_rsp_valid(inj_win_rsp_valid),
+      .win_rsp      (inj_win_rsp),
+      .fsm          (fsm.inject)
+  );
 
   for (genvar link = 0; link < Cfg.NumLinks; link++) begin : g_link
     tev_link_rx #(
         .Cfg(Cfg)
     ) u_link_rx (
         .clk          (clk),
-        .rst_n        (rst_sync_n),
+        .rst_n        (core_rst_n),
         .in_enable    (fill_done),
         .cap          (ctl.cap[link]),
         .bc_offset    (ctl.bc_offset[link]),
         .orbit_len    (ctl.orbit_len),
-        .reset_req    (cmd.link_reset[link]),
+        .reset_req    (link_reset_req[link]),
         .reset_active (link_reset_active[link]),
-        .link_in      (link_in[link]),
+        .link_in      (rx_in[link]),
         .exp          (link_exp[link]),
         .adv          (link_adv[link]),
         .page_req     (page_req[link]),
@@ -104,7 +217,8 @@ module tev_top
         .close_valid  (close_valid[link]),
         .close        (close[link]),
         .close_ready  (close_ready[link]),
-        .events       (link_ev[link])
+        .events       (link_ev[link]),
+        .fsm          (fsm.link[link])
     );
   end
 
@@ -125,7 +239,7 @@ module tev_top
       .Cfg(Cfg)
   ) u_page_alloc (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
+      .rst_n         (core_rst_n),
       .page_req      (page_req),
       .page_grant    (page_grant),
       .grant_page    (grant_page),
@@ -143,7 +257,8 @@ module tev_top
       .fill_done     (fill_done),
       .free_count    (free_count),
       .pop           (page_pop),
-      .push          (page_push)
+      .push          (page_push),
+      .fsm           (fsm.alloc)
   );
 
   // EVENT MEMORY
@@ -157,7 +272,7 @@ module tev_top
       .Cfg(Cfg)
   ) u_mem_arb (
       .clk         (clk),
-      .rst_n       (rst_sync_n),
+      .rst_n       (core_rst_n),
       .wr_valid    (mem_wr_valid),
       .wr_req      (mem_wr),
       .wr_ready    (mem_wr_ready),
@@ -185,7 +300,7 @@ module tev_top
       .Cfg(Cfg)
   ) u_desc_store (
       .clk          (clk),
-      .rst_n        (rst_sync_n),
+      .rst_n        (core_rst_n),
       .trig_wr_valid(trig_wr_valid),
       .trig_wr      (trig_wr),
       .trig_wr_ready(trig_wr_ready),
@@ -202,8 +317,6 @@ module tev_top
   );
 
   // CONTROL PATH
-  logic                            builder_reset_active;
-  logic                            recovery_active;
   busy_causes_t                    busy_causes;
   logic                            halted;
   logic                            run_idle;
@@ -215,18 +328,18 @@ module tev_top
   logic                            ack_valid;
   bld_ack_t                        ack;
 
-  assign recovery_active = builder_reset_active || (|link_reset_active);
+  assign link_reset_active_mask = link_mask_t'(link_reset_active);
 
   tev_ctrl #(
       .Cfg(Cfg)
   ) u_ctrl (
       .clk            (clk),
-      .rst_n          (rst_sync_n),
+      .rst_n          (core_rst_n),
       .bc_strobe      (bc_strobe),
       .trig_valid     (trig_valid),
       .trig_msg       (trig_msg),
       .ctl            (ctl),
-      .halt_clear     (cmd.halt_clear),
+      .halt_clear     (halt_clear),
       .recovery_active(recovery_active),
       .busy           (busy),
       .busy_causes    (busy_causes),
@@ -234,8 +347,10 @@ module tev_top
       .run_idle       (run_idle),
       .free_slots     (free_slots),
       .avail_pages    (avail_pages),
-      .viol_valid     (viol_valid),
-      .viol           (viol),
+      .log_valid      (log_valid),
+      .log            (log_entry),
+      .log_msg        (log_msg),
+      .slot_fsm       (fsm.slot),
       .events         (events),
       .link_exp       (link_exp),
       .link_adv       (link_adv),
@@ -257,6 +372,7 @@ module tev_top
 
   // EVENT BUILDER
   logic      builder_idle;
+  logic      builder_abort;
   logic      out_valid;
   bld_word_t out_word;
   logic      out_ready;
@@ -265,8 +381,8 @@ module tev_top
       .Cfg(Cfg)
   ) u_builder (
       .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .reset_req     (cmd.builder_reset),
+      .rst_n         (core_rst_n),
+      .reset_req     (builder_reset_req),
       .reset_active  (builder_reset_active),
       .idle          (builder_idle),
       .cmd_valid     (cmd_valid),
@@ -294,7 +410,11 @@ module tev_top
       .free_ready    (free_ready),
       .out_valid     (out_valid),
       .out_word      (out_word),
-      .out_ready     (out_ready)
+      .out_ready     (out_ready),
+      .out_abort     (builder_abort),
+      .fsm_fetch     (fsm.fetch),
+      .fsm_lines     (fsm.lines),
+      .fsm_pack      (fsm.pack)
   );
 
   // READOUT INTERFACE
@@ -312,7 +432,9 @@ module tev_top
       .rdo_valid(rdo_valid),
       .rdo_word (rdo_word),
       .rdo_ready(rdo_ready),
-      .pause    (pause)
+      .pause    (pause),
+      .abort    (rdo_abort || builder_abort),
+      .fsm      (fsm.rdo)
   );
 
   // STATUS
@@ -328,7 +450,7 @@ module tev_top
     stat.avail_pages          = avail_pages;
     stat.builder_idle         = builder_idle && rdo_idle;
     stat.builder_reset_active = builder_reset_active;
-    stat.link_reset_active    = link_mask_t'(link_reset_active);
+    stat.link_reset_active    = link_reset_active_mask;
   end
 
 endmodule
