@@ -12,6 +12,8 @@ A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
 seconds (default 600). Tests get +TEST_NAME=<name> and a fixed random initial
 state. A failing test named in dv/known_issues.list ("<name> <reason>") is
 reported as XFAIL; a listed test that passes is XPASS and fails the run.
+VERILATOR_EXTRA_FLAGS is added to every Verilator build. With COVERAGE_DIR set,
+each test writes its coverage data to COVERAGE_DIR/<name>.dat.
 EOF
 }
 
@@ -60,7 +62,7 @@ build_one() {
   local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0
   rm -f "$SIM/$top.built"
   timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -O2 \
-    --x-assign unique --x-initial unique --build-jobs "$build_jobs" \
+    --x-assign unique --x-initial unique --build-jobs "$build_jobs" ${VERILATOR_EXTRA_FLAGS:-} \
     --top-module "$top" -f "$filelist" --Mdir "$SIM/$top" >"$log" 2>&1 </dev/null || rc=$?
   case $rc in
     0) touch "$SIM/$top.built" ;;
@@ -82,14 +84,17 @@ fi
 # RUNS
 # The result file holds PASS or FAIL and a short reason.
 run_one() {
-  local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason
+  local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason coverage=()
   shift 3
+  if [[ -n ${COVERAGE_DIR:-} ]]; then
+    coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$name.dat")
+  fi
   if [[ ! -e $SIM/$top.built ]]; then
     echo "FAIL $(cat "$SIM/$top.failed" 2>/dev/null || echo 'build missing')" >"$RESULTS/$name"
     return
   fi
   timeout -k 10 "$TEST_TIMEOUT" "$SIM/$top/V$top" +TEST_NAME="$name" \
-    +verilator+seed+1 +verilator+rand+reset+2 "$@" >"$log" 2>&1 </dev/null || rc=$?
+    +verilator+seed+1 +verilator+rand+reset+2 ${coverage[@]+"${coverage[@]}"} "$@" >"$log" 2>&1 </dev/null || rc=$?
   if ((rc == 124 || rc == 137)); then
     reason="timeout after ${TEST_TIMEOUT}s"
   elif ((rc == 0)) && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log"; then
