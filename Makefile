@@ -13,11 +13,12 @@ space := $(subst ,, )
 
 export BUILD_DIR := $(BUILD)
 
-.PHONY: help lint test elab model formal mutants mutants-ci synth clean
+.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta clean
 
 help:
 	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
 	@echo "make test        all tests (dv/run.sh; dv/run.sh -k REGEX runs a subset)"
+	@echo "make coverage    all tests with line, branch and cover-point coverage in $(BUILD)/coverage"
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       Murphi models in model/ with rumur"
 	@echo "make formal      SymbiYosys proofs in formal/ at small sizes"
@@ -25,6 +26,7 @@ help:
 	@echo "mut/draw.sh -n COUNT -t TEST [-c control|data] FILE...  appends mutants to the table"
 	@echo "mut/run.sh [-c] [-f TABLE] [ID...]                         runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
+	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
 	@echo "make clean       remove $(BUILD)/"
 
 # LINT
@@ -45,6 +47,10 @@ lint:
 # TESTS
 test:
 	dv/run.sh
+
+# COVERAGE
+coverage:
+	dv/coverage.sh
 
 # ELABORATION
 # The SRAM macros are read from the PDK as blackboxes. The Slang frontend drives
@@ -108,6 +114,12 @@ synth:
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(abspath $(BUILD))/syn DESIGN_NAME=$(TOP) synth
 	syn/area.sh $(abspath $(BUILD))/syn/reports/ihp-sg13g2/tev/base/synth_stat.txt
+
+# Pre-placement timing of the netlist that make synth left in $(BUILD)/syn.
+SYNTH_NETLIST := $(abspath $(BUILD))/syn/results/ihp-sg13g2/tev/base/1_2_yosys.v
+sta:
+	@test -s "$(SYNTH_NETLIST)" || { echo "sta: no netlist, run make synth first"; exit 1; }
+	DESIGN_NAME=$(TOP) syn/sta.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/sta
 
 clean:
 	rm -rf $(BUILD)

@@ -1,12 +1,12 @@
 current_design $::env(DESIGN_NAME)
 
-set clock_period 12.5
-set input_max [expr {$clock_period * 0.3}]
+set clk_period 12.5
+set input_max [expr {$clk_period * 0.3}]
 set input_min 0.5
-set output_max [expr {$clock_period * 0.3}]
+set output_max [expr {$clk_period * 0.3}]
 set output_min 0.5
 
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]

@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# usage: syn/sta.sh NETLIST OUT_DIR
+# Times the synthesized netlist with OpenROAD at the slow and fast corners and prints
+# the worst setup and hold slack of each. Fails if either corner cannot be timed.
+set -euo pipefail
+netlist=$1 out=$2
+repo=$(cd "$(dirname "$0")/.." && pwd)
+platform=${FLOW_HOME:?FLOW_HOME not set}/platforms/ihp-sg13g2
+sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
+[[ -s $netlist ]] || { echo "sta: no netlist $netlist"; exit 1; }
+mkdir -p "$out"
+macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u)
+lefs="$platform/lef/sg13g2_tech.lef $platform/lef/sg13g2_stdcell.lef"
+for macro in $macros; do
+  lefs="$lefs $sram/lef/$macro.lef"
+done
+status=0
+for corner in slow fast; do
+  case $corner in
+    slow) cells=$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib suffix=slow_1p08V_125C ;;
+    fast) cells=$platform/lib/sg13g2_stdcell_fast_1p32V_m40C.lib suffix=fast_1p32V_m55C ;;
+  esac
+  libs=$cells
+  for macro in $macros; do
+    [[ -f $sram/lib/${macro}_$suffix.lib ]] || { echo "sta: no $corner library for $macro"; exit 1; }
+    libs="$libs $sram/lib/${macro}_$suffix.lib"
+  done
+  STA_CORNER=$corner STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist STA_OUT=$out \
+    DESIGN_NAME=${DESIGN_NAME:-tev_top} SDC_FILE=$repo/syn/constraint.sdc \
+    openroad -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$out/sta_$corner.log" 2>&1 || status=1
+  grep '^STA ' "$out/sta_$corner.log" || { echo "sta: $corner corner not timed, see $out/sta_$corner.log"; status=1; }
+done
+exit $status
