@@ -16,7 +16,7 @@ reserve: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_fifo.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
+read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
 order: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G CheckReserve=0
 reserve: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G CheckOrder=0
 cover: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl
@@ -30,7 +30,6 @@ opt -fast
 
 [files]
 rtl/tev_pkg.sv
-rtl/common/tev_fifo.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv

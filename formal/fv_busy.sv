@@ -27,7 +27,7 @@ module fv_busy
     input logic [  NumSlots-1:0]                 accept_pick,
     input logic [  NumSlots-1:0]                 drop_pick,
     input logic [  NumSlots-1:0]                 ack_pick,
-    input logic [  NumSlots-1:0]                 report_wait_next,
+    input logic [  NumSlots-1:0]                 report_wait,
     // links
     input logic [  NumLinks-1:0]                 consume_pick,
     input logic [  NumLinks-1:0][IndexWidth-1:0] consume_slot_pick,
@@ -103,53 +103,57 @@ module fv_busy
   end
 
   // UNIT
-  logic                                            fill_done;
-  logic                                            l0_take;
-  slot_t                                           l0_slot;
-  logic        [NumSlots-1:0]                      l1_drop;
-  logic        [NumSlots-1:0]                      slot_free_next;
-  logic                                            all_free;
-  logic        [NumLinks-1:0]                      sec_done_valid;
-  sec_done_t   [NumLinks-1:0]                      sec_done;
-  page_count_t                                     free_count;
-  logic                                            page_pop;
-  logic                                            page_push;
-  logic                                            pages_ok;
-  avail_t                                          avail_pages;
-  logic                                            run_idle;
-  page_count_t                                     unit_outstanding;
-  logic        [NumSlots-1:0][EventClaimWidth-1:0] unit_slot_claim;
+  logic                                             fill_done;
+  logic                                             l0_take;
+  slot_t                                            l0_slot;
+  logic         [NumSlots-1:0]                      l1_drop;
+  logic         [NumSlots-1:0]                      slot_usable;
+  logic                                             all_free;
+  logic         [NumLinks-1:0]                      sec_done_valid;
+  sec_done_t    [NumLinks-1:0]                      sec_done;
+  page_count_t                                      free_count;
+  logic                                             page_pop;
+  logic                                             page_push;
+  logic                                             pages_ok;
+  avail_t                                           avail_pages;
+  logic                                             run_idle;
+  avail_t                                           unit_open_claims;
+  logic         [NumSlots-1:0]                      unit_drop_q;
+  event_claim_t                                     unit_claim;
+  logic         [NumSlots-1:0][EventClaimWidth-1:0] unit_slot_claim;
 
   fv_busy_wrap u_wrap (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .bc_strobe       (bc_strobe),
-      .ctl             (ctl),
-      .fill_done       (fill_done),
-      .recovery_active (recovery_active),
-      .halt_next       (halt_next),
-      .l0_take         (l0_take),
-      .l0_slot         (l0_slot),
-      .l1_drop         (l1_drop),
-      .slot_free_next  (slot_free_next),
-      .report_wait_next(report_wait_next),
-      .all_free        (all_free),
-      .sec_done_valid  (sec_done_valid),
-      .sec_done        (sec_done),
-      .free_count      (free_count),
-      .page_pop        (page_pop),
-      .page_push       (page_push),
-      .pages_ok        (pages_ok),
-      .avail_pages     (avail_pages),
-      .run_idle        (run_idle),
-      .outstanding     (unit_outstanding),
-      .slot_claim      (unit_slot_claim)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .bc_strobe      (bc_strobe),
+      .ctl            (ctl),
+      .fill_done      (fill_done),
+      .recovery_active(recovery_active),
+      .halt_next      (halt_next),
+      .l0_take        (l0_take),
+      .l0_slot        (l0_slot),
+      .l1_drop        (l1_drop),
+      .slot_usable    (slot_usable),
+      .all_free       (all_free),
+      .sec_done_valid (sec_done_valid),
+      .sec_done       (sec_done),
+      .free_count     (free_count),
+      .page_pop       (page_pop),
+      .pages_ok       (pages_ok),
+      .avail_pages    (avail_pages),
+      .run_idle       (run_idle),
+      .open_claims    (unit_open_claims),
+      .claim          (unit_claim),
+      .drop_q         (unit_drop_q),
+      .slot_claim     (unit_slot_claim)
   );
 
   // SLOTS
-  // The trigger checker takes an L0 only into a free slot, or one acknowledged in
-  // that cycle, and only when the unit reports the pages; an L1 accept or drop ends
-  // the wait; the builder frees a slot once every link has closed it.
+  // The trigger checker takes an L0 only into a slot that was free at the start of
+  // the cycle and whose timeout entry is not waiting, and only when the unit reports
+  // the pages; an L1 accept or drop ends the wait; the builder frees a slot once
+  // every link has closed it. The L0 carries the link mask and claim of the previous
+  // cycle, in which it was presented.
   phase_e                    phase       [NumSlots];
   phase_e                    phase_next  [NumSlots];
   link_mask_t                mask        [NumSlots];
@@ -159,15 +163,29 @@ module fv_busy
   claim_t                    used        [NumSlots] [NumLinks];
   claim_t                    used_next   [NumSlots] [NumLinks];
   avail_t                    event_claim;
+  link_mask_t                link_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_en_q <= '0;
+    end else begin
+      link_en_q <= link_mask_t'(link_en);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      slot_usable[slot] = phase[slot] == PHASE_FREE && !report_wait[slot];
+    end
+  end
 
   assign l0_slot = slot_t'(l0_slot_pick);
-  assign l0_take = l0_pick && fill_done && pages_ok && (phase[l0_slot_pick] == PHASE_FREE ||
-      (phase[l0_slot_pick] == PHASE_DONE && ack_pick[l0_slot_pick]));
+  assign l0_take = l0_pick && fill_done && pages_ok && slot_usable[l0_slot_pick];
 
   always_comb begin
     event_claim = '0;
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (link_en[link]) begin
+      if (link_en_q[link]) begin
         event_claim = event_claim + avail_t'(link_claim[link]);
       end
     end
@@ -247,7 +265,6 @@ module fv_busy
       if (l0_take && l0_slot_pick == index_t'(slot)) begin
         phase_next[slot] = PHASE_WAIT_L1;
       end
-      slot_free_next[slot] = phase_next[slot] == PHASE_FREE;
       if (phase[slot] != PHASE_FREE) begin
         all_free = 1'b0;
       end
@@ -273,7 +290,7 @@ module fv_busy
           used[slot][link] <= used_next[slot][link];
         end
         if (l0_take && l0_slot_pick == index_t'(slot)) begin
-          mask[slot]       <= ctl.link_en;
+          mask[slot]       <= link_en_q;
           slot_claim[slot] <= event_claim;
           closed[slot]     <= '0;
           for (int unsigned link = 0; link < NumLinks; link++) begin
@@ -322,20 +339,24 @@ module fv_busy
   end
 
   // RESERVE SHADOW
-  // Claims taken at the L0, returned by the L1 drop and the closes, used by the pops.
-  avail_t outstanding;
-  avail_t returns;
+  // Claims taken at the L0, returned by the closes and, one cycle after the L1 drop,
+  // by the drop, used by the pops.
+  avail_t                outstanding;
+  avail_t                returns;
+  avail_t                drop_claims;
+  logic   [NumSlots-1:0] drop_q;
 
   always_comb begin
-    returns = '0;
+    returns     = '0;
+    drop_claims = '0;
     for (int unsigned link = 0; link < NumLinks; link++) begin
       if (sec_done_valid[link]) begin
         returns = returns + avail_t'(sec_done[link].claim_return);
       end
     end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (l1_drop[slot]) begin
-        returns = returns + slot_claim[slot];
+      if (drop_q[slot]) begin
+        drop_claims = drop_claims + slot_claim[slot];
       end
     end
   end
@@ -343,8 +364,11 @@ module fv_busy
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
+      drop_q      <= '0;
     end else begin
-      outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - avail_t'(page_pop);
+      outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - drop_claims -
+          avail_t'(page_pop);
+      drop_q <= l1_drop;
     end
   end
 
@@ -380,12 +404,15 @@ module fv_busy
       claims_open = claims_open + avail_t'(owed[link]);
       spares_used = spares_used + avail_t'(owed[link]);
     end
+    claims_open = claims_open + drop_claims;
   end
 
-  assert property (@(posedge clk) !rst_n || avail_t'(unit_outstanding) == outstanding);
+  assert property (@(posedge clk) !rst_n || unit_open_claims == outstanding);
+  assert property (@(posedge clk) !rst_n || avail_t'(unit_claim) == event_claim);
   assert property (@(posedge clk) !rst_n || outstanding == claims_open);
   assert property (@(posedge clk) !rst_n || fill_done ||
-      (free_count == '0 && chains == '0 && spares_used == '0 && all_free));
+      (free_count == '0 && chains == '0 && spares_used == '0 && all_free && drop_q == '0));
+  assert property (@(posedge clk) !rst_n || drop_q == unit_drop_q);
   assert property (@(posedge clk) !rst_n || !fill_done ||
       avail_t'(free_count) + avail_t'(chains) - spares_used == avail_t'(FreeAtFill));
 
@@ -403,6 +430,8 @@ module fv_busy
 
     assert property (@(posedge clk) !rst_n || phase[slot] != PHASE_WAIT_L1 ||
         (unit_slot_claim[slot] == mask_claim && slot_claim[slot] == avail_t'(mask_claim)));
+    assert property (@(posedge clk) !rst_n || !drop_q[slot] || (phase[slot] == PHASE_FREE &&
+        unit_slot_claim[slot] == mask_claim && slot_claim[slot] == avail_t'(mask_claim)));
 
     assert property (@(posedge clk) !rst_n || phase[slot] != PHASE_WAIT_L1 || closed[slot] == '0);
 

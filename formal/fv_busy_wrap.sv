@@ -18,19 +18,19 @@ module fv_busy_wrap
     input  logic                                                l0_take,
     input  slot_t                                               l0_slot,
     input  logic        [    NumSlots-1:0]                      l1_drop,
-    input  logic        [    NumSlots-1:0]                      slot_free_next,
-    input  logic        [    NumSlots-1:0]                      report_wait_next,
+    input  logic        [    NumSlots-1:0]                      slot_usable,
     input  logic                                                all_free,
     input  logic        [    NumLinks-1:0]                      sec_done_valid,
     input  sec_done_t   [    NumLinks-1:0]                      sec_done,
     input  page_count_t                                         free_count,
     input  logic                                                page_pop,
-    input  logic                                                page_push,
     output logic                                                pages_ok,
     output logic        [PageCountWidth:0]                      avail_pages,
     output logic                                                run_idle,
     // internal state for the inductive invariants of the proof
-    output page_count_t                                         outstanding,
+    output logic        [  PageCountWidth:0]                    open_claims,
+    output logic        [ EventClaimWidth-1:0]                  claim,
+    output logic        [        NumSlots-1:0]                  drop_q,
     output logic        [    NumSlots-1:0][EventClaimWidth-1:0] slot_claim
 );
 
@@ -59,14 +59,12 @@ module fv_busy_wrap
       .l0_take         (l0_take),
       .l0_slot         (l0_slot),
       .l1_drop         (l1_drop),
-      .slot_free_next  (slot_free_next),
-      .report_wait_next(report_wait_next),
+      .slot_usable     (slot_usable),
       .all_free        (all_free),
       .sec_done_valid  (sec_done_valid),
       .sec_done        (sec_done_array),
       .free_count      (free_count),
       .page_pop        (page_pop),
-      .page_push       (page_push),
       .pages_ok        (pages_ok),
       .busy_late       (),
       .busy            (),
@@ -77,7 +75,9 @@ module fv_busy_wrap
   );
 
   // INTERNAL STATE
-  assign outstanding = u_dut.outstanding;
+  assign open_claims = (PageCountWidth + 1)'(u_dut.open_claims);
+  assign claim       = u_dut.claim;
+  assign drop_q      = u_dut.drop_q;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
     assign slot_claim[slot] = u_dut.slot_claim[slot];

@@ -387,7 +387,23 @@ module fv_ctrl
 
   // SLOT SHADOW
   // Occupied from the L0 to the L1 drop or the acknowledge; L1 accept, L1A sequence
-  // numbers, closes, L2 decisions and the link mask of the occupancy.
+  // numbers, closes, L2 decisions and the link mask of the occupancy. An L0 is acted
+  // on in the cycle after it is presented, with the link mask of that cycle.
+  link_mask_t                link_en_q;
+  logic       [NumSlots-1:0] acked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_en_q <= '0;
+      acked_q   <= '0;
+    end else begin
+      link_en_q <= ctl.link_en;
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        acked_q[slot] <= ack_valid && ack.slot == slot_t'(slot);
+      end
+    end
+  end
+
   logic       [NumSlots-1:0] occupied;
   logic       [NumSlots-1:0] acquired;  // L1-accepted in this occupancy
   logic       [NumSlots-1:0] queued;  // L1-accepted, not yet commanded
@@ -457,7 +473,7 @@ module fv_ctrl
           decided[slot]  <= 1'b0;
           rejected[slot] <= 1'b0;
           closed[slot]   <= '0;
-          mask[slot]     <= ctl.link_en;
+          mask[slot]     <= link_en_q;
         end
       end
     end
@@ -465,15 +481,17 @@ module fv_ctrl
 
   // RESERVE SHADOW
   // Claims taken at the L0, returned by the L1 drop and the closes, used by the pops.
-  avail_t slot_claim  [NumSlots];
-  avail_t outstanding;
-  avail_t event_claim;
-  avail_t returns;
+  // The claim of an event that ends at L1 is returned one cycle after the drop.
+  avail_t                slot_claim  [NumSlots];
+  avail_t                outstanding;
+  avail_t                event_claim;
+  avail_t                returns;
+  logic   [NumSlots-1:0] drop_q;
 
   always_comb begin
     event_claim = '0;
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (link_en[link]) begin
+      if (link_en_q[link]) begin
         event_claim = event_claim + avail_t'(link_claim[link]);
       end
     end
@@ -484,7 +502,7 @@ module fv_ctrl
       end
     end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (l1_drop[slot]) begin
+      if (drop_q[slot]) begin
         returns = returns + slot_claim[slot];
       end
     end
@@ -493,11 +511,13 @@ module fv_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
+      drop_q      <= '0;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         slot_claim[slot] <= '0;
       end
     end else begin
       outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - avail_t'(page_pop);
+      drop_q <= l1_drop;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (l0_take && l0_slot == slot_t'(slot)) begin
           slot_claim[slot] <= event_claim;
@@ -623,7 +643,7 @@ module fv_ctrl
 
   // REACHABILITY
   cover property (@(posedge clk) rst_n && cmd_take && cmd_count == seq_t'(NumSlots + 1));
-  cover property (@(posedge clk) rst_n && l0_take && ack_valid && ack.slot == l0_slot);
+  cover property (@(posedge clk) rst_n && l0_take && acked_q[l0_index]);
   cover property (@(posedge clk) rst_n && fill_done && avail_pages == '0);
 
 endmodule

@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_fifo.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
+read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
 read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G BuilderBound=4 -G CheckOrder=0 -G CheckReserve=0
 hierarchy -top fv_ctrl
 proc
@@ -24,7 +24,6 @@ opt -fast
 
 [files]
 rtl/tev_pkg.sv
-rtl/common/tev_fifo.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv

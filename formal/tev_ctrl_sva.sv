@@ -127,7 +127,7 @@ module tev_ctrl_sva #(
           decided[slot]  <= 1'b0;
           rejected[slot] <= 1'b0;
           closed[slot]   <= '0;
-          mask[slot]     <= ctl.link_en;
+          mask[slot]     <= link_en_q;
         end
       end
     end
@@ -135,16 +135,26 @@ module tev_ctrl_sva #(
 
   // RESERVE SHADOW
   // Claims taken at the L0, returned by the L1 drop and the closes, used by the pops.
-  avail_t slot_claim  [NumSlots];
-  avail_t outstanding;
-  avail_t event_claim;
-  avail_t returns;
+  // An L0 is acted on in the cycle after it was presented, with the link mask of
+  // that cycle.
+  // The claim of an event that ends at L1 is returned one cycle after the drop.
+  avail_t     slot_claim    [NumSlots];
+  avail_t     outstanding;
+  avail_t     event_claim;
+  avail_t     returns;
+  avail_t     drop_claims;
+  avail_t     drop_claims_q;
+  link_mask_t link_en_q;
+
+  always_ff @(posedge clk) begin
+    link_en_q <= ctl.link_en;
+  end
 
   always_comb begin
     event_claim = '0;
     returns     = '0;
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (ctl.link_en[link]) begin
+      if (link_en_q[link]) begin
         event_claim = event_claim + avail_t'(ctl.cap[link] >> ClaimShift) +
             avail_t'(ctl.cap[link][ClaimShift-1:0] != '0);
       end
@@ -152,10 +162,19 @@ module tev_ctrl_sva #(
         returns = returns + avail_t'(sec_done[link].claim_return);
       end
     end
+    drop_claims = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (l1_drop[slot]) begin
-        returns = returns + slot_claim[slot];
+        drop_claims = drop_claims + slot_claim[slot];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_claims_q <= '0;
+    end else begin
+      drop_claims_q <= drop_claims;
     end
   end
 
@@ -166,7 +185,8 @@ module tev_ctrl_sva #(
         slot_claim[slot] <= '0;
       end
     end else begin
-      outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - avail_t'(page_pop);
+      outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - drop_claims_q -
+          avail_t'(page_pop);
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (l0_take && l0_slot == slot_t'(slot)) begin
           slot_claim[slot] <= event_claim;

@@ -27,6 +27,7 @@ module tev_mec #(
     /* verilator lint_off UNUSEDSIGNAL */
     input trig_msg_t l0_msg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input tev_pkg::link_mask_t l0_mask,
     input logic l0_while_busy,
     input tev_pkg::slot_t decision_slot,
     input logic l1_accept,
@@ -38,12 +39,11 @@ module tev_mec #(
     output logic record_ready,
     // slot states
     output logic [NumSlots-1:0] slot_free,  // FREE and its trigger record written
-    output logic [NumSlots-1:0] slot_free_next,
-    output logic [NumSlots-1:0] slot_ack_free,
     output logic [NumSlots-1:0] slot_wait_l1,
     output logic [NumSlots-1:0] slot_l1_done,
     output logic [NumSlots-1:0] slot_l2_done,
     output logic all_free,
+    output tev_pkg::slot_fsm_t slot_fsm,
     // links
     output link_exp_t link_exp[NumLinks],
     input logic [NumLinks-1:0] link_adv,
@@ -66,7 +66,6 @@ module tev_mec #(
 
   localparam int unsigned IndexWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
-  localparam int unsigned RecordDepth = 2;
   localparam int unsigned CycleWidth = 16;
   localparam logic [NumLinks-1:0] AllLinks = '1;
 
@@ -142,22 +141,23 @@ module tev_mec #(
     record.rec.cluster = l0_msg.cluster;
   end
 
-  logic [$clog2(RecordDepth+1)-1:0] record_level;
+  // The descriptor store takes a record in every cycle once it is out of reset, so
+  // one register is enough. An L0 is refused only while the register is held.
+  assign record_ready = !trig_wr_valid || trig_wr_ready;
 
-  tev_fifo #(
-      .Depth (RecordDepth),
-      .data_t(trig_wr_t)
-  ) u_record_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (l0_take),
-      .in_ready (record_ready),
-      .in_data  (record),
-      .out_valid(trig_wr_valid),
-      .out_ready(trig_wr_ready),
-      .out_data (trig_wr),
-      .level    (record_level)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_wr_valid <= 1'b0;
+    end else begin
+      trig_wr_valid <= l0_take || (trig_wr_valid && !trig_wr_ready);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l0_take) begin
+      trig_wr <= record;
+    end
+  end
 
   assign record_sent = trig_wr_valid && trig_wr_ready;
 
@@ -234,7 +234,7 @@ module tev_mec #(
           link_late[s]   <= 1'b0;
           record_wait[s] <= 1'b1;
           closed[s]      <= '0;
-          link_mask[s]   <= ctl.link_en;
+          link_mask[s]   <= l0_mask;
           status[s]      <= l0_status;
         end
 
@@ -259,10 +259,12 @@ module tev_mec #(
 
   // TIMES
   // Acquisition cycles count from L1A to the last close and are held until the
-  // command; the same counter then measures command to acknowledge.
+  // command; the same counter then measures command to acknowledge. Both the time
+  // and the count are loaded in every cycle of WAIT_L1, so the last load is the one
+  // of the L1A cycle and the late L1 accept stays out of these flops.
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (l1_accept && decision_slot == slot_t'(s)) begin
+      if (state[s] == SLOT_WAIT_L1) begin
         l1a_time[s] <= now;
         cycles[s]   <= '0;
       end else if (cmd_take && head_slot == slot_t'(s)) begin
@@ -306,25 +308,62 @@ module tev_mec #(
   end
 
   // EXPECTED EVENTS
+  // Selections are one-hot AND-OR terms, which map to AOI cells at less than half
+  // the area of binary multiplexer trees. The next queue position is the current
+  // one rotated by one.
+  typedef logic [NumSlots-1:0] onehot_t;
+
+  function automatic onehot_t decode(index_t index);
+    onehot_t bits;
+    bits = '0;
+    bits[index] = 1'b1;
+    return bits;
+  endfunction
+
+  function automatic index_t queue_at(onehot_t position);
+    index_t found;
+    found = '0;
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      found = found | (queue[i] & {IndexWidth{position[i]}});
+    end
+    return found;
+  endfunction
+
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      ptr_t  next_ptr;
-      slot_t slot;
-      slot_t next_slot;
-      next_ptr               = link_ptr[l] + 1'b1;
-      slot                   = slot_t'(queue[link_ptr[l][IndexWidth-1:0]]);
-      next_slot              = slot_t'(queue[next_ptr[IndexWidth-1:0]]);
-      link_exp[l]            = '0;
+      onehot_t  position;
+      onehot_t  next_position;
+      onehot_t  slot;
+      onehot_t  next_slot;
+      evt_cnt_t evt;
+      bc_cnt_t  bc;
+      evt_cnt_t next_evt;
+      bc_cnt_t  next_bc;
+      position      = decode(link_ptr[l][IndexWidth-1:0]);
+      next_position = {position[NumSlots-2:0], position[NumSlots-1]};
+      slot          = decode(queue_at(position));
+      next_slot     = decode(queue_at(next_position));
+      evt           = '0;
+      bc            = '0;
+      next_evt      = '0;
+      next_bc       = '0;
+      link_exp[l]   = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        evt                   = evt | (slot_evt[s] & {$bits(evt_cnt_t) {slot[s]}});
+        bc                    = bc | (slot_bc[s] & {$bits(bc_cnt_t) {slot[s]}});
+        next_evt              = next_evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_slot[s]}});
+        next_bc               = next_bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_slot[s]}});
+        link_exp[l].enabled   = link_exp[l].enabled | (link_mask[s][l] & slot[s]);
+        link_exp[l].timed_out = link_exp[l].timed_out | (link_late[s] & slot[s]);
+        link_exp[l].rejected  = link_exp[l].rejected | (rejected[s] & slot[s]);
+      end
       link_exp[l].valid      = link_ptr[l] != tail;
-      link_exp[l].slot       = slot;
-      link_exp[l].evt        = slot_evt[slot];
-      link_exp[l].bc         = slot_bc[slot];
-      link_exp[l].enabled    = link_mask[slot][l];
-      link_exp[l].timed_out  = link_late[slot];
-      link_exp[l].rejected   = rejected[slot];
-      link_exp[l].next_valid = (link_ptr[l] != tail) && (next_ptr != tail);
-      link_exp[l].next_evt   = slot_evt[next_slot];
-      link_exp[l].next_bc    = slot_bc[next_slot];
+      link_exp[l].slot       = slot_t'(queue_at(position));
+      link_exp[l].evt        = evt;
+      link_exp[l].bc         = bc;
+      link_exp[l].next_valid = (link_ptr[l] != tail) && (link_ptr[l] + 1'b1 != tail);
+      link_exp[l].next_evt   = next_evt;
+      link_exp[l].next_bc    = next_bc;
     end
   end
 
@@ -333,9 +372,6 @@ module tev_mec #(
     all_free = 1'b1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       slot_free[s] = state[s] == SLOT_FREE && !record_wait[s];
-      slot_free_next[s] = state_next[s] == SLOT_FREE && !(record_wait[s] &&
-          !(record_sent && trig_wr.slot == slot_t'(s)));
-      slot_ack_free[s] = ack_valid && ack.slot == slot_t'(s);
       slot_wait_l1[s] = state[s] == SLOT_WAIT_L1;
       slot_l1_done[s]   = state[s] == SLOT_ACQUIRE || state[s] == SLOT_STORED ||
           state[s] == SLOT_READOUT || state[s] == SLOT_DISCARD;
@@ -343,6 +379,14 @@ module tev_mec #(
       if (state[s] != SLOT_FREE) begin
         all_free = 1'b0;
       end
+    end
+  end
+
+  // SNAPSHOT
+  always_comb begin
+    slot_fsm = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_fsm[s] = state[s];
     end
   end
 
@@ -472,7 +516,7 @@ module tev_mec #(
     else $error("tev_mec: L2 decision for slot %0d outside acquisition", s);
   end
 
-  assert property (l0_take |-> state[l0_slot] == SLOT_FREE || (ack_valid && ack.slot == l0_slot))
+  assert property (l0_take |-> state[l0_slot] == SLOT_FREE && !record_wait[l0_slot])
   else $error("tev_mec: L0 given a slot in use");
 
   assert property (l1_accept |-> state[decision_slot] == SLOT_WAIT_L1)
@@ -484,8 +528,11 @@ module tev_mec #(
   assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
   else $error("tev_mec: command dropped or changed before it was taken");
 
-  assert property (32'(record_level) <= RecordDepth)
-  else $error("tev_mec: trigger record buffer overflow");
+  assert property (l0_take |-> record_ready)
+  else $error("tev_mec: trigger record overwritten");
+
+  assert property (trig_wr_valid && !trig_wr_ready |=> trig_wr_valid && $stable(trig_wr))
+  else $error("tev_mec: trigger record dropped or changed before it was taken");
 `endif
 
 endmodule

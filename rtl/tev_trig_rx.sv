@@ -1,33 +1,31 @@
-// Trigger message checker with the pending L1 and L2 queues and violation reports.
+// Trigger message checker with the pending L1 and L2 queues and the trigger log feed.
 module tev_trig_rx #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type trig_msg_t = tev_pkg::trig_msg_t,
-    parameter type viol_rpt_t = tev_pkg::viol_rpt_t,
+    parameter type trig_log_t = tev_pkg::trig_log_t,
     localparam int unsigned NumSlots = Cfg.NumSlots
 ) (
     input logic clk,
     input logic rst_n,
     input logic bc_strobe,
-    input logic trig_valid,
-    // the class mask goes to the trigger record only, and the unit uses a part of
-    // the configuration
+    // message from the port register, taken while the run was enabled and filled
+    input logic msg_valid,
+    input trig_msg_t msg,
+    input logic msg_busy,  // busy in the cycle the message was presented
+    input logic msg_late,  // and past the reaction time
+    // the unit uses a part of the configuration
     /* verilator lint_off UNUSEDSIGNAL */
-    input trig_msg_t trig_msg,
     input tev_pkg::tev_ctl_t ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic fill_done,
     input logic halt_clear,
     // slot states from tev_mec, registered
     input logic [NumSlots-1:0] slot_free,
     input logic [NumSlots-1:0] slot_wait_l1,
     input logic [NumSlots-1:0] slot_l1_done,  // L1-accepted, in flight
     input logic [NumSlots-1:0] slot_l2_done,  // L2-decided, in flight
-    input logic [NumSlots-1:0] slot_ack_free,  // acknowledged now
     // resources
     input logic pages_ok,  // pages cover the claim
     input logic record_ready,  // record buffer has room
-    input logic busy,
-    input logic busy_late,  // past the reaction time
     // slot updates
     output logic l0_take,
     output tev_pkg::slot_t l0_slot,
@@ -39,15 +37,16 @@ module tev_trig_rx #(
     output logic l2_window,
     output logic [NumSlots-1:0] l2_decide,
     output logic [NumSlots-1:0] l2_reject,
-    output logic [NumSlots-1:0] report_wait_next,  // report not sent
+    output logic [NumSlots-1:0] report_wait,  // timeout not yet logged
     output logic l0_while_busy,
     // per-slot trigger counters and time base
     output tev_pkg::evt_cnt_t slot_evt[NumSlots],
     output tev_pkg::bc_cnt_t slot_bc[NumSlots],
     output tev_pkg::bunch_time_t now,
-    // reports
-    output logic viol_valid,
-    output viol_rpt_t viol,
+    // log entries
+    output logic log_valid,
+    output trig_log_t log,
+    output trig_msg_t log_msg,
     output logic halted,
     output logic halt_next
 );
@@ -80,19 +79,24 @@ module tev_trig_rx #(
     return found;
   endfunction
 
-  // TIME BASE AND RUN CYCLES
-  logic [31:0] run_cycles;
+  // TIME BASE AND STAMP
+  // The time base follows the strobe one cycle late, like the messages, so that
+  // every age is the one of the cycle in which the message was presented.
+  logic                     strobe_q;
+  logic [LogStampWidth-1:0] stamp;  // cycles with the run enabled
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now        <= '0;
-      run_cycles <= '0;
+      strobe_q <= 1'b0;
+      now      <= '0;
+      stamp    <= '0;
     end else begin
-      if (bc_strobe) begin
+      strobe_q <= bc_strobe;
+      if (strobe_q) begin
         now <= now + 1'b1;
       end
       if (ctl.run_en) begin
-        run_cycles <= run_cycles + 1'b1;
+        stamp <= stamp + 1'b1;
       end
     end
   end
@@ -112,14 +116,43 @@ module tev_trig_rx #(
   logic        is_l2;
   logic        is_reject;
 
-  assign taken = trig_valid && ctl.run_en && fill_done;
-  assign bad_type = trig_msg.kind > TRIG_L2R;
-  assign bad_cluster = (trig_msg.cluster == '0) || (trig_msg.cluster > 4'd8);
+  assign taken = msg_valid;
+  assign bad_type = msg.kind > TRIG_L2R;
+  assign bad_cluster = (msg.cluster == '0) || (msg.cluster > 4'd8);
   assign legal = taken && !bad_type && !bad_cluster;
-  assign is_l0 = legal && (trig_msg.kind == TRIG_L0);
-  assign is_l1 = legal && (trig_msg.kind == TRIG_L1A || trig_msg.kind == TRIG_L1R);
-  assign is_l2 = legal && (trig_msg.kind == TRIG_L2A || trig_msg.kind == TRIG_L2R);
-  assign is_reject = (trig_msg.kind == TRIG_L1R) || (trig_msg.kind == TRIG_L2R);
+  assign is_l0 = legal && (msg.kind == TRIG_L0);
+  assign is_l1 = legal && (msg.kind == TRIG_L1A || msg.kind == TRIG_L1R);
+  assign is_l2 = legal && (msg.kind == TRIG_L2A || msg.kind == TRIG_L2R);
+  assign is_reject = (msg.kind == TRIG_L1R) || (msg.kind == TRIG_L2R);
+
+  // TIMEOUT FLAGS
+  // The timeout compares of every slot are made one cycle ahead, from the next time
+  // base, and kept in flops, so a message meets single bits. A slot taken in this
+  // cycle has age 0 or 1 in the next one.
+  logic        [NumSlots-1:0] l1_due;  // age reached L1_TIMEOUT
+  logic        [NumSlots-1:0] l2_due;
+  bunch_time_t                now_next;
+  bunch_time_t                fresh_age;
+
+  assign now_next  = now + bunch_time_t'(strobe_q);
+  assign fresh_age = bunch_time_t'(strobe_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_due <= '0;
+      l2_due <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (l0_take && l0_slot == slot_t'(s)) begin
+          l1_due[s] <= fresh_age >= ctl.l1_timeout;
+          l2_due[s] <= fresh_age >= ctl.l2_timeout;
+        end else begin
+          l1_due[s] <= (now_next - slot_l0_time[s]) >= ctl.l1_timeout;
+          l2_due[s] <= (now_next - slot_l0_time[s]) >= ctl.l2_timeout;
+        end
+      end
+    end
+  end
 
   // PENDING QUEUES
   // Both queues keep L0 order and share one timeout each, so expired entries
@@ -128,33 +161,44 @@ module tev_trig_rx #(
   logic        [NumSlots-1:0] expire_l1;
   logic        [NumSlots-1:0] expire_l2;
   logic        [NumSlots-1:0] evt_match;
-  bunch_time_t                slot_age   [NumSlots];
+  logic        [NumSlots-1:0] counters_match;
+  logic        [NumSlots-1:0] outside_l1;  // age outside the L1 window
+  logic        [NumSlots-1:0] outside_l2;
+  bunch_time_t                slot_age                                 [NumSlots];
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       slot_age[s]   = now - slot_l0_time[s];
       pending_l2[s] = slot_l1_done[s] && !slot_l2_done[s];
-      expire_l1[s]  = slot_wait_l1[s] && (slot_age[s] >= ctl.l1_timeout);
-      expire_l2[s]  = pending_l2[s] && (slot_age[s] >= ctl.l2_timeout);
-      evt_match[s]  = slot_evt[s] == trig_msg.evt;
+      expire_l1[s]  = slot_wait_l1[s] && l1_due[s];
+      expire_l2[s]  = pending_l2[s] && l2_due[s];
+      evt_match[s]  = slot_evt[s] == msg.evt;
+    end
+  end
+
+  // Every slot is checked against the counters and the windows, beside the match
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      counters_match[s] = (slot_bc[s] == msg.bc) && (slot_orbit[s] == msg.orbit);
+      outside_l1[s]     = (slot_age[s] < ctl.l1_win_min) || (slot_age[s] > ctl.l1_win_max);
+      outside_l2[s]     = (slot_age[s] < ctl.l2_win_min) || (slot_age[s] > ctl.l2_win_max);
     end
   end
 
   // DECISION MATCH
   // A decision goes to the oldest live entry of its queue with its event counter.
-  logic        [NumSlots-1:0] level_queue;
-  logic        [NumSlots-1:0] candidate;
-  logic        [NumSlots-1:0] first_candidate;
-  logic        [NumSlots-1:0] older;
-  logic        [NumSlots-1:0] hit_onehot;
-  logic                       hit;
-  logic                       counters_ok;
-  logic                       apply;
-  logic                       outside_window;
-  rank_t                      hit_rank;
-  bunch_time_t                hit_age;
-  bunch_time_t                window_min;
-  bunch_time_t                window_max;
+  // The selections are AND-OR terms of the one-hot match, so that the counter check
+  // and the older entries follow it in a few gates.
+  logic  [NumSlots-1:0] level_queue;
+  logic  [NumSlots-1:0] candidate;
+  logic  [NumSlots-1:0] first_candidate;
+  logic  [NumSlots-1:0] older;
+  logic  [NumSlots-1:0] hit_onehot;
+  logic                 hit;
+  logic                 counters_ok;
+  logic                 apply;
+  logic                 outside_window;
+  rank_t                hit_rank;
 
   always_comb begin
     level_queue = is_l1 ? slot_wait_l1 : pending_l2;
@@ -171,20 +215,25 @@ module tev_trig_rx #(
   end
 
   assign hit = (is_l1 || is_l2) && (candidate != '0);
-  assign decision_slot = lowest_slot(first_candidate);
   assign hit_onehot = first_candidate;
-  assign hit_rank = slot_rank[decision_slot];
-  assign hit_age = slot_age[decision_slot];
-  assign counters_ok = (slot_bc[decision_slot] == trig_msg.bc) &&
-      (slot_orbit[decision_slot] == trig_msg.orbit);
+  assign counters_ok = (first_candidate & counters_match) != '0;
   assign apply = hit && counters_ok;
-  assign window_min = is_l1 ? ctl.l1_win_min : ctl.l2_win_min;
-  assign window_max = is_l1 ? ctl.l1_win_max : ctl.l2_win_max;
-  assign outside_window = (hit_age < window_min) || (hit_age > window_max);
+  assign outside_window = (first_candidate & (is_l1 ? outside_l1 : outside_l2)) != '0;
 
   always_comb begin
+    decision_slot = '0;
+    hit_rank      = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      older[s] = level_queue[s] && (slot_rank[s] < hit_rank);
+      decision_slot = decision_slot | (slot_t'(s) & {SlotWidth{first_candidate[s]}});
+      hit_rank      = hit_rank | (slot_rank[s] & {RankWidth{first_candidate[s]}});
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      older[s] = 1'b0;
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (first_candidate[t] && slot_rank[s] < slot_rank[t]) begin
+          older[s] = level_queue[s];
+        end
+      end
     end
   end
 
@@ -213,28 +262,29 @@ module tev_trig_rx #(
   assign l2_reject = l2_timeouts | ((apply && is_l2 && is_reject) ? hit_onehot : '0);
 
   // L0 ADMISSION
-  // A slot whose timeout report has not been sent yet is not reused, because the
-  // report is built from the slot's counters.
-  logic     [NumSlots-1:0] report_wait;
+  // A slot whose timeout entry has not been made yet is not reused, because the
+  // entry is built from the slot's counters. Only flops feed the slot choice.
   logic     [NumSlots-1:0] allocatable;
   logic                    resources;
   logic                    prev_valid;
   evt_cnt_t                prev_evt;
   logic                    out_of_sequence;
 
-  assign allocatable = (slot_free | slot_ack_free) & ~report_wait;
+  assign allocatable = slot_free & ~report_wait;
   assign l0_slot = lowest_slot(allocatable);
   assign resources = (allocatable != '0) && pages_ok && record_ready;
   assign l0_take = is_l0 && resources;
-  assign out_of_sequence = prev_valid && (trig_msg.evt != prev_evt + 1'b1);
-  assign l0_while_busy = is_l0 && busy;
+  assign out_of_sequence = prev_valid && (msg.evt != prev_evt + 1'b1);
+  assign l0_while_busy = is_l0 && msg_busy;
 
   always_comb begin
     l0_status                = '0;
     l0_status[TSTAT_EVT_SEQ] = out_of_sequence;
-    l0_status[TSTAT_L0_BUSY] = busy_late;
+    l0_status[TSTAT_L0_BUSY] = msg_late;
   end
 
+  // The previous L0 is the last one that passed the type and cluster checks,
+  // taken or refused.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prev_valid <= 1'b0;
@@ -243,7 +293,7 @@ module tev_trig_rx #(
       prev_valid <= 1'b0;
     end else if (is_l0) begin
       prev_valid <= 1'b1;
-      prev_evt   <= trig_msg.evt;
+      prev_evt   <= msg.evt;
     end
   end
 
@@ -257,16 +307,18 @@ module tev_trig_rx #(
 
   assign l1_count = count_ones(slot_wait_l1);
   assign l2_count = count_ones(pending_l2);
-  assign l1_leaving = count_ones(leave_l1);
-  assign l2_leaving = count_ones(l2_decide);
+  // Leaving entries are a prefix of their queue: the expired ones, or the applied
+  // decision's entry and every older one, which covers the expired ones.
+  assign l1_leaving = (apply && is_l1) ? count_t'(hit_rank) + 1'b1 : count_ones(expire_l1);
+  assign l2_leaving = (apply && is_l2) ? count_t'(hit_rank) + 1'b1 : count_ones(expire_l2);
   assign l1_tail_rank = rank_t'(l1_count - l1_leaving);
   assign l2_tail_rank = rank_t'(l2_count - l2_leaving);
 
   always_ff @(posedge clk) begin
     if (l0_take) begin
-      slot_evt[l0_slot]     <= trig_msg.evt;
-      slot_bc[l0_slot]      <= trig_msg.bc;
-      slot_orbit[l0_slot]   <= trig_msg.orbit;
+      slot_evt[l0_slot]     <= msg.evt;
+      slot_bc[l0_slot]      <= msg.bc;
+      slot_orbit[l0_slot]   <= msg.orbit;
       slot_l0_time[l0_slot] <= now;
     end
   end
@@ -303,7 +355,7 @@ module tev_trig_rx #(
     end else if (is_l0) begin
       if (!resources) begin
         message_code = VIOL_L0_NO_RES;
-      end else if (busy_late) begin
+      end else if (msg_late) begin
         message_code = VIOL_L0_BUSY;
       end else if (out_of_sequence) begin
         message_code = VIOL_EVT_SEQUENCE;
@@ -327,17 +379,17 @@ module tev_trig_rx #(
     end
   end
 
-  // TIMEOUT REPORTS
-  // Timeout reports wait beside their slots and go out in cycles without a message
-  // report, lowest slot first, so no queue can overflow.
+  // TIMEOUT ENTRIES
+  // Every message taken makes a log entry. Timeout entries wait beside their slots
+  // and go out in cycles without a message, lowest slot first, so no queue can
+  // overflow.
   logic  [NumSlots-1:0] report_is_l2;
+  logic  [NumSlots-1:0] report_wait_next;
   logic  [NumSlots-1:0] report_send;
-  logic                 send_message;
   logic                 send_timeout;
   slot_t                report_slot;
 
-  assign send_message = message_code != VIOL_NONE;
-  assign send_timeout = !send_message && (report_wait != '0);
+  assign send_timeout = !taken && (report_wait != '0);
   assign report_slot  = lowest_slot(report_wait);
 
   always_comb begin
@@ -359,42 +411,34 @@ module tev_trig_rx #(
     end
   end
 
-  // REPORT OUTPUT
-  viol_rpt_t report;
+  // LOG ENTRY
+  // Driven in the cycle the message is acted on. Every field but the code comes
+  // from flops.
+  assign log_valid = taken || send_timeout;
 
   always_comb begin
-    report       = '0;
-    report.stamp = run_cycles;
-    if (send_message) begin
-      report.code = message_code;
-      report.kind = trig_msg.kind;
-      report.evt  = trig_msg.evt;
-      report.bc   = trig_msg.bc;
+    log       = '0;
+    log.stamp = stamp;
+    log_msg   = '0;
+    if (taken) begin
+      log.code = message_code;
+      log.kind = msg.kind;
+      log.evt  = msg.evt;
+      log.bc   = msg.bc;
+      log_msg  = msg;
     end else begin
-      report.code = report_is_l2[report_slot] ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
-      report.kind = TRIG_L0;
-      report.evt  = slot_evt[report_slot];
-      report.bc   = slot_bc[report_slot];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      viol_valid <= 1'b0;
-    end else begin
-      viol_valid <= send_message || send_timeout;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send_message || send_timeout) begin
-      viol <= report;
+      log.code    = report_is_l2[report_slot] ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
+      log.kind    = TRIG_L0;
+      log.evt     = slot_evt[report_slot];
+      log.bc      = slot_bc[report_slot];
+      log_msg.evt = slot_evt[report_slot];
+      log_msg.bc  = slot_bc[report_slot];
     end
   end
 
   // HALT
-  // A halting report in the cycle of a clear wins, so the run stays halted.
-  assign halt_next = ((send_message || send_timeout) && ctl.halt_mask[report.code]) ||
+  // A halting entry in the cycle of a clear wins, so the run stays halted.
+  assign halt_next = (log_valid && log.code != VIOL_NONE && ctl.halt_mask[log.code]) ||
       (halted && !halt_clear);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -465,6 +509,12 @@ module tev_trig_rx #(
   assert property (l0_take |-> allocatable[l0_slot] && pages_ok && record_ready)
   else $error("tev_trig_rx: L0 taken without resources");
 
+  assert property (log_valid && !taken |-> log.code == VIOL_L1_TIMEOUT || log.code == VIOL_L2_TIMEOUT)
+  else $error("tev_trig_rx: entry without a message that is no timeout");
+
+  assert property (report_wait != '0 && !taken |-> log_valid)
+  else $error("tev_trig_rx: timeout entry held back in a cycle without a message");
+
   assert property (!apply |-> !l1_accept && l1_drop == expire_l1 && l2_decide == expire_l2)
   else $error("tev_trig_rx: slot changed by a decision that was not applied");
 
@@ -476,6 +526,16 @@ module tev_trig_rx #(
 
   assert property ((l1_drop & ~slot_wait_l1) == '0)
   else $error("tev_trig_rx: L1 drop of a slot not waiting for L1");
+
+  assert property ($onehot0(first_candidate))
+  else $error("tev_trig_rx: decision matched two entries");
+
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_due_checks
+    assert property (slot_wait_l1[s] || pending_l2[s] |->
+                     l1_due[s] == (slot_age[s] >= ctl.l1_timeout) &&
+                     l2_due[s] == (slot_age[s] >= ctl.l2_timeout))
+    else $error("tev_trig_rx: timeout flags of slot %0d disagree with its age", s);
+  end
 `endif
 
 endmodule

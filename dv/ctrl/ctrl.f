@@ -1,5 +1,4 @@
 rtl/tev_pkg.sv
-rtl/common/tev_fifo.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv

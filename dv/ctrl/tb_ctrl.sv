@@ -24,8 +24,10 @@ module tb_ctrl;
   logic                            run_idle;
   logic         [     SlotWidth:0] free_slots;
   logic         [PageCountWidth:0] avail_pages;
-  logic                            viol_valid;
-  viol_rpt_t                       viol;
+  logic                            log_valid;
+  trig_log_t                       log;
+  trig_msg_t                       log_msg;
+  slot_fsm_t                       slot_fsm;
   tev_evt_t                        events;
   link_exp_t                       link_exp               [NumLinks];
   logic         [    NumLinks-1:0] link_adv = '0;
@@ -63,8 +65,10 @@ module tb_ctrl;
       .run_idle       (run_idle),
       .free_slots     (free_slots),
       .avail_pages    (avail_pages),
-      .viol_valid     (viol_valid),
-      .viol           (viol),
+      .log_valid      (log_valid),
+      .log            (log),
+      .log_msg        (log_msg),
+      .slot_fsm       (slot_fsm),
       .events         (events),
       .link_exp       (link_exp),
       .link_adv       (link_adv),
@@ -171,16 +175,20 @@ module tb_ctrl;
     trig_status_t status;
   } cmd_log_t;
 
-  close_t    close_q   [NumLinks] [$];
-  int        adv_wait  [NumLinks];
-  int        slot_pages[NumSlots];
-  bld_job_t  jobs      [       $];
-  trig_rec_t desc_rec  [NumSlots];
-  cmd_log_t  cmd_log   [       $];
-  viol_rpt_t viol_log  [       $];
-  longint    viol_bunch[       $];
-  int        pop_next;
-  bit        models_on;
+  close_t close_q[NumLinks][$];
+  int adv_wait[NumLinks];
+  int slot_pages[NumSlots];
+  bld_job_t jobs[$];
+  trig_rec_t desc_rec[NumSlots];
+  cmd_log_t cmd_log[$];
+  trig_log_t viol_log[$];
+  trig_log_t log_seen[$];  // every entry, with its cycle below
+  longint log_cycle[$];
+  longint sent_cycle;  // cycle in which the last message was presented
+  int l0_busy_count;
+  longint viol_bunch[$];
+  int pop_next;
+  bit models_on;
 
   function automatic int claim_of_link(int l);
     return (int'(ctl.cap[l]) + WordsPerPage - 1) / WordsPerPage;
@@ -347,8 +355,28 @@ module tb_ctrl;
     end
   endtask
 
+  // The log entry is driven in the cycle the message is acted on, so it is sampled
+  // before the edge and compared with the model's entry for that cycle.
+  clocking sample_cb @(posedge clk);
+    default input #1step;
+    input log_valid, log, log_msg, slot_fsm;
+  endclocking
+
   always @(posedge clk) begin
     #1;
+    if (rst_n) begin
+      compare("log_valid", 256'(sample_cb.log_valid), 256'(u_model.log_valid));
+      if (sample_cb.log_valid) begin
+        compare("log", 256'(sample_cb.log), 256'(u_model.log));
+        compare("log_msg", 256'(sample_cb.log_msg), 256'(u_model.log_msg));
+        log_seen.push_back(sample_cb.log);
+        log_cycle.push_back(cycle - 1);
+        if (sample_cb.log.code != VIOL_NONE) begin
+          viol_log.push_back(sample_cb.log);
+          viol_bunch.push_back(bunches);
+        end
+      end
+    end
     if (rst_n) begin
       compare("busy", 256'(busy), 256'(u_model.busy));
       compare("busy_causes", 256'(busy_causes), 256'(u_model.causes));
@@ -361,13 +389,11 @@ module tb_ctrl;
       end
       compare("avail_pages", 256'(avail_pages),
               256'(unsigned'((PageCountWidth + 1)'(int'(free_count) - u_model.outstanding))));
-      compare("viol_valid", 256'(viol_valid), 256'(u_model.viol_valid));
-      if (viol_valid) begin
-        compare("viol", 256'(viol), 256'(u_model.viol));
-        viol_log.push_back(viol);
-        viol_bunch.push_back(bunches);
+      for (int s = 0; s < NumSlots; s++) begin
+        compare($sformatf("slot_fsm[%0d]", s), 256'(slot_fsm[s]), 256'(u_model.slot[s].state));
       end
       compare("events.l0_busy", 256'(events.l0_busy), 256'(u_model.events.l0_busy));
+      if (events.l0_busy) l0_busy_count++;
       compare("events.acq_done", 256'(events.acq_done), 256'(u_model.events.acq_done));
       compare("events.rdo_done", 256'(events.rdo_done), 256'(u_model.events.rdo_done));
       compare("events.evt_read", 256'(events.evt_read), 256'(u_model.events.evt_read));
@@ -425,6 +451,7 @@ module tb_ctrl;
     trig_valid = 1'b1;
     trig_msg = msg;
     when = tb_now;
+    sent_cycle = cycle;
     @(negedge clk);
     #1;
     trig_valid = 1'b0;
@@ -547,7 +574,7 @@ module tb_ctrl;
     do begin
       idle(1);
       waited++;
-      quiet = run_idle && jobs.size() == 0 && !viol_valid && !cmd_valid && !trig_wr_valid;
+      quiet = run_idle && jobs.size() == 0 && !log_valid && !cmd_valid && !trig_wr_valid;
       for (int l = 0; l < NumLinks; l++) if (close_q[l].size() > 0) quiet = 0;
       for (int s = 0; s < NumSlots; s++) if (u_model.slot[s].report_wait) quiet = 0;
       if (waited > limit) fail("drain did not finish");
@@ -585,7 +612,9 @@ module tb_ctrl;
     close_delay_max = 6;
     pop_pct = 80;
     push_pct = 80;
-    wr_ready_pct = 80;
+    // the descriptor store of the block takes a record in every cycle; only the
+    // random tests hold it off
+    wr_ready_pct = 100;
     cmd_ready_pct = 70;
     bld_delay_max = 10;
   endtask
@@ -938,11 +967,14 @@ module tb_ctrl;
     wr_ready_pct   = 100;
     idle(2);
     expect_busy("before", 0, BUSY_SLOT);
+    // busy rises in the second cycle after the L0 that leaves the reserve
     for (int k = 0; k < 9; k++) begin
       wait_strobes(1);
       expect_busy($sformatf("before L0 %0d", k), k >= 7, BUSY_SLOT);
       send_t(TRIG_L0, evt_cnt_t'(200 + k), t0);
-      expect_busy($sformatf("after L0 %0d", k), k >= 6, BUSY_SLOT);
+      expect_busy($sformatf("one cycle after L0 %0d", k), k >= 7, BUSY_SLOT);
+      idle(1);
+      expect_busy($sformatf("two cycles after L0 %0d", k), k >= 6, BUSY_SLOT);
     end
     if (free_slots != 0) fail("the reserve slot was not used");
     settle();
@@ -971,8 +1003,11 @@ module tb_ctrl;
     for (int k = 0; k < 5; k++) begin
       wait_strobes(1);
       send_t(TRIG_L0, evt_cnt_t'(300 + k), t0);
-      expect_busy($sformatf("after L0 %0d with %0d pages", k, free_pages), k >= busy_after,
+      expect_busy($sformatf("one cycle after L0 %0d with %0d pages", k, free_pages), k > busy_after,
                   BUSY_PAGE);
+      idle(1);
+      expect_busy($sformatf("two cycles after L0 %0d with %0d pages", k, free_pages),
+                  k >= busy_after, BUSY_PAGE);
     end
     settle();
     begin
@@ -1009,8 +1044,10 @@ module tb_ctrl;
     ctl.l1_timeout = 3000;
     ctl.l1_win_max = 2000;
     wr_ready_pct = 100;
+    if (busy) fail("busy before it was forced");
     ctl.force_busy = 1'b1;
     idle(1);
+    // forced in the previous cycle, so busy rose in this one
     if (!busy) fail("forced busy did not rise");
     rise = tb_now;
     wait_age(rise, 6);
@@ -1022,6 +1059,8 @@ module tb_ctrl;
 
     ctl.halt_mask[VIOL_L0_BUSY] = 1'b1;
     send_t(TRIG_L0, 402, t0);
+    if (halted) fail("halted before the L0 was acted on");
+    idle(1);
     if (!halted || !busy_causes[BUSY_HALT]) fail("L0 while busy did not halt");
     settle();
     check_viols("halting L0 while busy", '{v(VIOL_L0_BUSY, 402)});
@@ -1038,6 +1077,7 @@ module tb_ctrl;
       wait_strobes(1);
       send(TRIG_L0, evt_cnt_t'(403 + k));
     end
+    idle(1);
     if (free_slots != 0 || halted) fail("absorbed L0 halted the run");
     settle();
     check_viols("absorbed by the reserve", '{});
@@ -1057,6 +1097,7 @@ module tb_ctrl;
     if (halted) fail("halted without a violation");
 
     send(TRIG_L1A, 24'h500);
+    idle(1);
     if (!halted || !busy || !busy_causes[BUSY_HALT]) fail("orphan did not halt");
 
     // messages are processed during a halt
@@ -1074,11 +1115,13 @@ module tb_ctrl;
     idle(1);
     if (busy) fail("busy after the halt clear");
 
-    // a halting report in the cycle of the clear keeps the halt
-    halt_clear = 1'b1;
+    // a halting entry in the cycle of the clear keeps the halt; the entry is made in
+    // the cycle after the message is presented
     send(TRIG_L2A, 24'h502);
+    halt_clear = 1'b1;
+    idle(1);
     halt_clear = 1'b0;
-    if (!halted) fail("clear in the cycle of a halting report ended the halt");
+    if (!halted) fail("clear in the cycle of a halting entry ended the halt");
     halt_clear = 1'b1;
     idle(1);
     halt_clear = 1'b0;
@@ -1114,6 +1157,7 @@ module tb_ctrl;
     idle(1);
     if (sec_done_valid != '1) fail("closes not in one cycle");
     send_t(TRIG_L0, 802, t802);
+    idle(1);
     if (!trig_wr_valid || trig_wr.rec.evt != 802)
       fail("L0 not taken with the returns of its cycle");
     if (avail_pages != 12) fail("available pages after the closes and the L0");
@@ -1265,10 +1309,13 @@ module tb_ctrl;
       reset_block();
       // first cycle after reset: ignored while the free list fills
       send(TRIG_L0, 24'h600);
-      if (trig_wr_valid || viol_valid) fail("message taken in the first cycle after reset");
-      idle(FillCycles - 1);
+      if (log_valid) fail("message taken in the first cycle after reset");
+      idle(1);
+      if (trig_wr_valid) fail("L0 taken in the first cycle after reset");
+      idle(FillCycles - 2);
       fill_done = 1'b1;
       send_t(TRIG_L0, 24'h601, t0);
+      idle(1);
       if (!trig_wr_valid) fail("first L0 after the fill not taken");
       send_at(TRIG_L1A, 24'h601, t0, 8);
       send_at(TRIG_L2A, 24'h601, t0, 20);
@@ -1285,8 +1332,13 @@ module tb_ctrl;
 
     if (!run_idle) fail("not idle after reset");
     send_t(TRIG_L0, 700, t0);
+    idle(1);
     if (run_idle) fail("idle with an event waiting for L1");
     send_at(TRIG_L1R, 700, t0, 5);
+    if (run_idle) fail("idle before the L1 reject was acted on");
+    idle(1);
+    if (run_idle) fail("idle before the claim of the L1 reject was returned");
+    idle(1);
     if (!run_idle) fail("not idle after the L1 reject returned the claim");
 
     send_t(TRIG_L0, 701, t0);
@@ -1304,6 +1356,158 @@ module tb_ctrl;
     if (!run_idle) fail("not idle after drain");
   endtask
 
+  // REACTION TIME AND BUSY FALLING, ONE CYCLE EITHER SIDE
+  // Every L0 is judged against busy and its age in the cycle it is presented. The
+  // age is counted here from the tb's own bunch count, from the cycle in which busy
+  // rises, which is the cycle after the one in which it was forced.
+  task automatic test_reaction_edge();
+    localparam int Reaction = 3;
+    longint rise;
+    int     pulses;
+
+    ctl.reaction_time = Reaction;
+    ctl.l1_timeout = 3000;
+    ctl.l1_win_max = 2000;
+    idle(2);
+    if (busy) fail("busy before it was forced");
+    ctl.force_busy = 1'b1;
+    idle(1);
+    rise = bunches;
+    if (!busy) fail("forced busy did not rise");
+    pulses = l0_busy_count;
+
+    // the last cycle with age REACTION_TIME and the first one past it
+    while (bunches - rise < Reaction) idle(1);
+    idle(1);
+    if (bunches - rise != Reaction) fail("not in the last cycle of the reaction time");
+    send(TRIG_L0, 24'h900);
+    if (bunches - rise != Reaction + 1) fail("not in the first cycle past the reaction time");
+    send(TRIG_L0, 24'h901);
+    settle();
+    check_viols("reaction time boundary", '{v(VIOL_L0_BUSY, 24'h901)});
+    if (l0_busy_count - pulses != 2) fail("L0s while busy not counted");
+
+    // busy falls in the cycle after the force is cleared
+    ctl.force_busy = 1'b0;
+    send(TRIG_L0, 24'h902);
+    if (busy) fail("busy still high two cycles after the force was cleared");
+    send(TRIG_L0, 24'h903);
+    settle();
+    check_viols("busy falling", '{v(VIOL_L0_BUSY, 24'h902)});
+    if (l0_busy_count - pulses != 3) fail("L0 after busy fell counted as while busy");
+
+    for (int k = 0; k < 4; k++) send(TRIG_L1R, evt_cnt_t'(24'h900 + k));
+    drain(4000);
+    check_viols("reaction cleanup", '{});
+  endtask
+
+  // LOG ENTRIES
+  // A message presented in cycle n makes its entry in cycle n+1. Timeouts wait for
+  // cycles without a message entry, and their slots are not free until then.
+  task automatic test_log_timing();
+    bunch_time_t t0;
+    int          first;
+    int          stream;
+    longint      stream_start;
+    longint      last_sent;
+    evt_cnt_t    timed_out    [$];
+
+    ctl.l1_timeout = 20;
+    ctl.l1_win_max = 15;
+    send_t(TRIG_L0, 24'h950, t0);
+    send(TRIG_L0, 24'h951);
+    settle();
+    first = log_seen.size();
+
+    // a message in every cycle from before the timeouts to well after them
+    wait_age(t0, 15);
+    stream = 0;
+    stream_start = cycle;
+    while (bunch_time_t'(tb_now - t0) < 30) begin
+      send(TRIG_L1A, evt_cnt_t'(24'hA00000 + stream));
+      stream++;
+    end
+    last_sent = sent_cycle;
+    if (free_slots != NumSlots - 2) fail("slot of a waiting timeout counted as free");
+    settle();
+    if (free_slots != NumSlots) fail("slots not free after the timeout entries");
+
+    if (log_seen.size() - first != stream + 2) begin
+      fail($sformatf("%0d entries, expected %0d", log_seen.size() - first, stream + 2));
+    end
+    for (int k = 0; k < stream; k++) begin
+      trig_log_t entry;
+      entry = log_seen[first+k];
+      if (log_cycle[first+k] != stream_start + k + 1) fail("message entry not in the next cycle");
+      if (entry.code != VIOL_ORPHAN || entry.kind != TRIG_L1A ||
+          entry.evt != evt_cnt_t'(24'hA00000 + k))
+        fail($sformatf("message entry %0d wrong", k));
+    end
+    for (int k = 0; k < 2; k++) begin
+      trig_log_t entry;
+      entry = log_seen[first+stream+k];
+      if (log_cycle[first+stream+k] != last_sent + 2 + k) begin
+        fail($sformatf(
+             "timeout entry %0d in cycle %0d, expected %0d",
+             k,
+             log_cycle[first+stream+k],
+             last_sent + 2 + k
+             ));
+      end
+      if (entry.code != VIOL_L1_TIMEOUT || entry.kind != TRIG_L0) fail("timeout entry wrong");
+      if (entry.bc != bc_of(entry.evt)) fail("timeout entry bunch counter");
+      timed_out.push_back(entry.evt);
+    end
+    timed_out.sort();
+    if (timed_out[0] != 24'h950 || timed_out[1] != 24'h951) fail("timeout entries of other events");
+    if (log_seen[first+stream+1].stamp - log_seen[first].stamp != LogStampWidth'(stream + 1))
+      fail("stamps do not count the cycles between entries");
+    viol_log.delete();
+    drain(4000);
+  endtask
+
+  // PREVIOUS L0 OF THE SEQUENCE CHECK
+  // A refused L0 is the previous L0; one dropped for its cluster is not.
+  task automatic test_seq_prev();
+    trig_msg_t   msg;
+    bunch_time_t when;
+
+    ctl.l1_win_min = 0;
+    ctl.l1_win_max = 2000;
+    ctl.l1_timeout = 3000;
+    // the slots stay short, and no L0 here is to be late
+    ctl.reaction_time = 1000;
+    for (int k = 0; k < 8; k++) send(TRIG_L0, evt_cnt_t'(24'h300 + k));
+    send(TRIG_L0, 24'h308);
+    send(TRIG_L1R, 24'h300);
+    idle(2);
+    send(TRIG_L0, 24'h309);
+    msg = make_msg(TRIG_L0, 24'h30A);
+    msg.cluster = 0;
+    send_msg(msg, when);
+    send_msg(make_msg(3'd5, 24'h30B), when);
+    send(TRIG_L1R, 24'h301);
+    idle(2);
+    send(TRIG_L0, 24'h30A);
+    send(TRIG_L1R, 24'h302);
+    idle(2);
+    send(TRIG_L0, 24'h30C);
+    settle();
+    check_viols("previous L0",
+                '{
+                    v(VIOL_L0_NO_RES, 24'h308),
+                    v(VIOL_CLUSTER, 24'h30A),
+                    v(VIOL_BAD_TYPE, 24'h30B),
+                    v(VIOL_EVT_SEQUENCE, 24'h30C)
+                });
+    for (int k = 3; k < 8; k++) send(TRIG_L1R, evt_cnt_t'(24'h300 + k));
+    send(TRIG_L1R, 24'h309);
+    send(TRIG_L1R, 24'h30A);
+    send(TRIG_L1R, 24'h30C);
+    drain(4000);
+    check_viols("previous L0 cleanup", '{});
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "ctrl";
     if (!$value$plusargs("TEST=%s", test)) test = "random";
@@ -1311,6 +1515,7 @@ module tb_ctrl;
     void'($urandom(seed));
     cycle = 0;
     bunches = 0;
+    l0_busy_count = 0;
     watchdog_limit = 400000;
     models_on = 1'b0;
     set_defaults();
@@ -1331,6 +1536,9 @@ module tb_ctrl;
       "reset": test_reset();
       "run_idle": test_run_idle();
       "same_cycle": test_same_cycle();
+      "reaction_edge": test_reaction_edge();
+      "log_timing": test_log_timing();
+      "seq_prev": test_seq_prev();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test));
     endcase

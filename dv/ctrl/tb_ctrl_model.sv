@@ -27,7 +27,6 @@ module tb_ctrl_model #(
 
   localparam int NumSlots = Cfg.NumSlots;
   localparam int NumLinks = Cfg.NumLinks;
-  localparam int RecordDepth = 2;
 
   typedef enum int {
     FREE,
@@ -75,10 +74,25 @@ module tb_ctrl_model #(
   bit prev_valid;
   evt_cnt_t prev_evt;
   bunch_time_t now;
-  logic [31:0] run_cycles;
-  bit viol_valid;
-  viol_rpt_t viol;
+  logic [LogStampWidth-1:0] run_cycles;
   tev_evt_t events;
+
+  // PORT REGISTER
+  // A message is acted on in the cycle after it is presented, with busy, its age,
+  // the link mask and the claim of the cycle it was presented in.
+  bit p_valid;
+  trig_msg_t p_msg;
+  bit p_busy;
+  bit p_late;
+  link_mask_t p_mask;
+  int p_claim;
+  bit p_strobe;  // the time base follows the strobe one cycle late
+  int drop_claims;  // claims of events that ended at L1 in the previous cycle
+
+  // LOG ENTRY OF THE CYCLE JUST MODELLED
+  bit log_valid;
+  trig_log_t log;
+  trig_msg_t log_msg;
 
   // EXPECTED OUTPUTS DERIVED FROM THE STATE
   bit exp_cmd_valid;
@@ -105,6 +119,15 @@ module tb_ctrl_model #(
       if (ctl.link_en[l]) total += link_claim(l);
     end
     return total;
+  endfunction
+
+  function automatic int usable_slots();
+    int count;
+    count = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (slot[s].state == FREE && !slot[s].record_wait && !slot[s].report_wait) count++;
+    end
+    return count;
   endfunction
 
   function automatic bunch_time_t age_of(int s);
@@ -157,8 +180,18 @@ module tb_ctrl_model #(
     prev_evt = '0;
     now = '0;
     run_cycles = '0;
-    viol_valid = 0;
     events = '0;
+    p_valid = 0;
+    p_msg = '0;
+    p_busy = 1;
+    p_late = 0;
+    p_mask = '0;
+    p_claim = 0;
+    p_strobe = 0;
+    drop_claims = 0;
+    log_valid = 0;
+    log = '0;
+    log_msg = '0;
     last_l0_taken = 0;
     last_l0_slot = 0;
     derive_outputs();
@@ -235,29 +268,39 @@ module tb_ctrl_model #(
     int claim;
     bit send_timeout;
     int report_slot;
-    viol_rpt_t report;
+    trig_log_t report;
+    trig_msg_t report_msg;
+    bit c_busy;
+    bit c_late;
+    int free_now;
+    int avail_now;
     bit halt_next;
     bit cmd_take;
     int head;
     bit acked_readout;
     int out_next;
-    int avail_next;
     int free_next;
     busy_causes_t causes_next;
     tev_evt_t events_next;
 
-    taken = trig_valid && ctl.run_en && fill_done;
+    // busy and the counts at the start of the cycle
+    c_busy = busy;
+    c_late = busy && busy_age > int'(ctl.reaction_time);
+    free_now = usable_slots();
+    avail_now = int'(free_count) - outstanding;
+
+    taken = p_valid;
     is_l0 = 0;
     is_l1 = 0;
     is_l2 = 0;
-    reject = trig_msg.kind == TRIG_L1R || trig_msg.kind == TRIG_L2R;
+    reject = p_msg.kind == TRIG_L1R || p_msg.kind == TRIG_L2R;
     code = VIOL_NONE;
     l1a_slot = -1;
     l1_win = 0;
     l2_win_slot = -1;
     take = 0;
     take_slot = -1;
-    claim = event_claim();
+    claim = p_claim;
 
     // deadlines, counted from the L0
     foreach (q1[i]) if (age_of(q1[i]) >= ctl.l1_timeout) exp1.push_back(q1[i]);
@@ -274,13 +317,13 @@ module tb_ctrl_model #(
 
     // message checks
     if (taken) begin
-      if (trig_msg.kind > 3'd4) begin
+      if (p_msg.kind > 3'd4) begin
         code = VIOL_BAD_TYPE;
-      end else if (trig_msg.cluster == 0 || trig_msg.cluster > 8) begin
+      end else if (p_msg.cluster == 0 || p_msg.cluster > 8) begin
         code = VIOL_CLUSTER;
-      end else if (trig_msg.kind == TRIG_L0) begin
+      end else if (p_msg.kind == TRIG_L0) begin
         is_l0 = 1;
-      end else if (trig_msg.kind == TRIG_L1A || trig_msg.kind == TRIG_L1R) begin
+      end else if (p_msg.kind == TRIG_L1A || p_msg.kind == TRIG_L1R) begin
         is_l1 = 1;
       end else begin
         is_l2 = 1;
@@ -299,7 +342,7 @@ module tb_ctrl_model #(
         foreach (q2[i]) if (!queue_has(exp2, q2[i])) live.push_back(q2[i]);
       end
       foreach (live[i]) begin
-        if (m < 0 && slot[live[i]].evt == trig_msg.evt) begin
+        if (m < 0 && slot[live[i]].evt == p_msg.evt) begin
           m   = live[i];
           pos = i;
         end
@@ -310,7 +353,7 @@ module tb_ctrl_model #(
         age = age_of(m);
         if (is_l1) outside = age < ctl.l1_win_min || age > ctl.l1_win_max;
         else outside = age < ctl.l2_win_min || age > ctl.l2_win_max;
-        if (slot[m].bc != trig_msg.bc || slot[m].orbit != trig_msg.orbit) begin
+        if (slot[m].bc != p_msg.bc || slot[m].orbit != p_msg.orbit) begin
           code = VIOL_MISMATCH;
         end else begin
           if (outside) code = is_l1 ? VIOL_L1_WINDOW : VIOL_L2_WINDOW;
@@ -338,7 +381,7 @@ module tb_ctrl_model #(
       end else if (is_l1) begin
         code = VIOL_ORPHAN;
         for (int s = 0; s < NumSlots; s++) begin
-          if (in_flight_l1(s) && slot[s].evt == trig_msg.evt) code = VIOL_DUPLICATE;
+          if (in_flight_l1(s) && slot[s].evt == p_msg.evt) code = VIOL_DUPLICATE;
         end
       end else begin
         bit not_l1a;
@@ -346,14 +389,14 @@ module tb_ctrl_model #(
         not_l1a = 0;
         dup = 0;
         foreach (q1[i]) begin
-          if (!queue_has(exp1, q1[i]) && slot[q1[i]].evt == trig_msg.evt) not_l1a = 1;
+          if (!queue_has(exp1, q1[i]) && slot[q1[i]].evt == p_msg.evt) not_l1a = 1;
         end
         for (int s = 0; s < NumSlots; s++) begin
           if (((in_flight_l1(
                   s
               ) && slot[s].decided) || queue_has(
                   exp2, s
-              )) && slot[s].evt == trig_msg.evt)
+              )) && slot[s].evt == p_msg.evt)
             dup = 1;
         end
         code = not_l1a ? VIOL_L2_NOT_L1A : (dup ? VIOL_DUPLICATE : VIOL_ORPHAN);
@@ -365,22 +408,23 @@ module tb_ctrl_model #(
     for (int l = 0; l < NumLinks; l++) begin
       if (sec_done_valid[l]) returns += int'(sec_done[l].claim_return);
     end
-    foreach (l1_drop[i]) returns += slot[l1_drop[i]].claim;
+    // an event that ends at L1 returns its claim one cycle later
+    returns += drop_claims;
+    drop_claims = 0;
+    foreach (l1_drop[i]) drop_claims += slot[l1_drop[i]].claim;
 
-    // L0 admission: lowest free slot, the acknowledged one included
+    // L0 admission: lowest usable slot and the pages, both as at the start of the
+    // cycle; the record register must be free or be emptied in this cycle
     if (is_l0) begin
       bit seq_err;
       bit late;
       for (int s = NumSlots - 1; s >= 0; s--) begin
-        bit usable;
-        usable = (slot[s].state == FREE && !slot[s].record_wait) ||
-            (ack_valid && int'(ack.slot) == s);
-        if (usable && !slot[s].report_wait) take_slot = s;
+        if (slot[s].state == FREE && !slot[s].record_wait && !slot[s].report_wait) take_slot = s;
       end
-      avail_before = int'(free_count) + int'(page_push) - outstanding + returns;
-      take = take_slot >= 0 && avail_before >= claim && records.size() < RecordDepth;
-      seq_err = prev_valid && trig_msg.evt != prev_evt + 24'd1;
-      late = busy && busy_age > int'(ctl.reaction_time);
+      avail_before = avail_now;
+      take = take_slot >= 0 && avail_before >= claim && (records.size() == 0 || trig_wr_ready);
+      seq_err = prev_valid && p_msg.evt != prev_evt + 24'd1;
+      late = p_late;
       if (!take) code = VIOL_L0_NO_RES;
       else if (late) code = VIOL_L0_BUSY;
       else if (seq_err) code = VIOL_EVT_SEQUENCE;
@@ -388,11 +432,11 @@ module tb_ctrl_model #(
         trig_wr_t rec;
         rec = '0;
         rec.slot = slot_t'(take_slot);
-        rec.rec.evt = trig_msg.evt;
-        rec.rec.bc = trig_msg.bc;
-        rec.rec.orbit = trig_msg.orbit;
-        rec.rec.classes = trig_msg.classes;
-        rec.rec.cluster = trig_msg.cluster;
+        rec.rec.evt = p_msg.evt;
+        rec.rec.bc = p_msg.bc;
+        rec.rec.orbit = p_msg.orbit;
+        rec.rec.classes = p_msg.classes;
+        rec.rec.cluster = p_msg.cluster;
         last_l0_taken = 1;
         last_l0_slot = take_slot;
         // record buffer: the pop of this cycle is applied below
@@ -407,16 +451,18 @@ module tb_ctrl_model #(
       last_l0_taken = 0;
     end
 
-    // report selection: a message report first, else the lowest waiting timeout
+    // log entry: every message taken, else the lowest waiting timeout
     send_timeout = 0;
     report_slot = -1;
     report = '0;
+    report_msg = '0;
     report.stamp = run_cycles;
-    if (code != VIOL_NONE) begin
+    if (taken) begin
       report.code = code;
-      report.kind = trig_msg.kind;
-      report.evt  = trig_msg.evt;
-      report.bc   = trig_msg.bc;
+      report.kind = p_msg.kind;
+      report.evt  = p_msg.evt;
+      report.bc   = p_msg.bc;
+      report_msg  = p_msg;
     end else begin
       for (int s = NumSlots - 1; s >= 0; s--) begin
         if (slot[s].report_wait) report_slot = s;
@@ -427,10 +473,12 @@ module tb_ctrl_model #(
         report.kind = TRIG_L0;
         report.evt = slot[report_slot].evt;
         report.bc = slot[report_slot].bc;
+        report_msg.evt = slot[report_slot].evt;
+        report_msg.bc = slot[report_slot].bc;
       end
     end
-    halt_next = ((code != VIOL_NONE || send_timeout) && ctl.halt_mask[report.code]) ||
-        (halted && !halt_clear);
+    halt_next = ((taken || send_timeout) && report.code != VIOL_NONE &&
+                 ctl.halt_mask[report.code]) || (halted && !halt_clear);
 
     // builder handshakes
     cmd_take = exp_cmd_valid && cmd_ready;
@@ -438,7 +486,7 @@ module tb_ctrl_model #(
     acked_readout = ack_valid && slot[ack.slot].state == READOUT;
 
     events_next = '0;
-    events_next.l0_busy = is_l0 && busy;
+    events_next.l0_busy = is_l0 && p_busy;
     events_next.acq_done = cmd_take;
     events_next.acq_cycles = cmd_take ? 16'(slot[head].cycles) : 16'h0;
     events_next.rdo_done = acked_readout;
@@ -496,11 +544,11 @@ module tb_ctrl_model #(
     end
     if (take) begin
       slot[take_slot].state = WAIT_L1;
-      slot[take_slot].evt = trig_msg.evt;
-      slot[take_slot].bc = trig_msg.bc;
-      slot[take_slot].orbit = trig_msg.orbit;
+      slot[take_slot].evt = p_msg.evt;
+      slot[take_slot].bc = p_msg.bc;
+      slot[take_slot].orbit = p_msg.orbit;
       slot[take_slot].l0_time = now;
-      slot[take_slot].mask = ctl.link_en;
+      slot[take_slot].mask = p_mask;
       slot[take_slot].closed = '0;
       slot[take_slot].decided = 0;
       slot[take_slot].rejected = 0;
@@ -544,14 +592,11 @@ module tb_ctrl_model #(
       $display("FAIL model: outstanding claim negative");
       $fatal(1);
     end
-    avail_next = int'(free_count) + int'(page_push) - int'(page_pop) - out_next;
-    free_next  = 0;
-    for (int s = 0; s < NumSlots; s++) begin
-      if (slot[s].state == FREE && !slot[s].record_wait && !slot[s].report_wait) free_next++;
-    end
+    free_next = usable_slots();
+    // busy from the counts at the start of the cycle less this cycle's L0
     causes_next = '0;
-    causes_next[BUSY_SLOT] = free_next < 1 + int'(ctl.slot_reserve);
-    causes_next[BUSY_PAGE] = avail_next < claim + int'(ctl.page_reserve);
+    causes_next[BUSY_SLOT] = free_now - int'(take) < 1 + int'(ctl.slot_reserve);
+    causes_next[BUSY_PAGE] = avail_now - (take ? claim : 0) < claim + int'(ctl.page_reserve);
     causes_next[BUSY_HALT] = halt_next;
     causes_next[BUSY_FORCED] = ctl.force_busy || !ctl.run_en || !fill_done;
     causes_next[BUSY_RECOVERY] = recovery_active;
@@ -564,17 +609,27 @@ module tb_ctrl_model #(
     causes = causes_next;
     busy = causes_next != '0;
     halted = halt_next;
-    viol_valid = code != VIOL_NONE || send_timeout;
-    if (viol_valid) viol = report;
+    log_valid = taken || send_timeout;
+    log = log_valid ? report : '0;
+    log_msg = log_valid ? report_msg : '0;
     events = events_next;
 
     if (!ctl.run_en) prev_valid = 0;
     else if (is_l0) begin
       prev_valid = 1;
-      prev_evt   = trig_msg.evt;
+      prev_evt   = p_msg.evt;
     end
-    if (bc_strobe) now++;
+    if (p_strobe) now++;
+    p_strobe = bc_strobe;
     if (ctl.run_en) run_cycles++;
+
+    // port register
+    p_valid = trig_valid && ctl.run_en && fill_done;
+    p_msg   = trig_msg;
+    p_busy  = c_busy;
+    p_late  = c_late;
+    p_mask  = ctl.link_en;
+    p_claim = event_claim();
 
     derive_outputs();
   endtask
