@@ -151,6 +151,23 @@ module tb_top;
       .rst_n(rst_n)
   );
 
+  // MODELS OF THE INJECTOR AND THE TRIGGER LOG
+  tev_ref_inject #(
+      .NumLinks(NumLinks)
+  ) u_ref_inject (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp)
+  );
+
+  tev_ref_log u_ref_log (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .apb_req(apb_req),
+      .apb_rsp(apb_rsp)
+  );
+
   // RESULT
   string test_name;
   string print_name;
@@ -494,6 +511,7 @@ module tb_top;
   section_opt_t plan_opt[NumLinks];
   link_mask_t plan_mask;
   localparam int NoDecision = -1;
+  localparam longint DeadlineMargin = 40;
 
   task automatic plan_all(int length, int idle_percent = 0);
     for (int link = 0; link < int'(NumLinks); link++) begin
@@ -504,8 +522,8 @@ module tb_top;
   endtask
 
   // Given the event's link deadline (a cycle, 0 for none), a section that would
-  // stream across it is held back until well after it. The word stored in the cycle
-  // of a deadline is not exactly specified, so random stimulus keeps data away from it.
+  // stream across it is held back until after it. The model times a deadline to
+  // within a bunch or two, so random stimulus keeps data DeadlineMargin cycles away.
   task automatic send_sections(l0_fields_t fields, longint start, longint deadline = 0);
     link_in_t words [$];
     longint   first;
@@ -514,8 +532,9 @@ module tb_top;
       first = start > link_busy_until[link] ? start : link_busy_until[link];
       words = {};
       build_section(words, fields.evt, aligned(fields.bc, link), plan_length[link], plan_opt[link]);
-      if (deadline > 0 && first < deadline + 200 && first + words.size() > deadline - 200) begin
-        repeat (deadline + 200 - first) words.push_front('0);
+      if (deadline > 0 && first < deadline + DeadlineMargin &&
+          first + words.size() > deadline - DeadlineMargin) begin
+        repeat (deadline + DeadlineMargin - first) words.push_front('0);
         if (stimulus_debug)
           $display(
               "STIMULUS cycle %0d: link %0d section of evt %06h held past its deadline",
@@ -594,25 +613,22 @@ module tb_top;
     end while (!status[StatusFillDone] && polls < 2000);
     if (!status[StatusFillDone]) fail("STATUS.FILL_DONE never set");
     u_model.note_fill_done();
-    calibrate_free_pages();
+    check_fill_pages();
   endtask
 
-  // The specification leaves the free pages at idle open (spare and prefetched pages
-  // are outside the free list). The value after the fill is checked against its
-  // bounds and given to the model.
-  task automatic calibrate_free_pages();
+  task automatic check_fill_pages();
     logic [31:0] value;
     u_apb.read(RegPages, value, 0);
-    check(value[9:0] <= NumPages - 2 * NumLinks && value[9:0] >= NumPages - 4 * NumLinks, $sformatf(
-          "PAGES free %0d after the fill, expected at most %0d (two spares per link)",
-          value[9:0],
-          NumPages - 2 * NumLinks
-          ));
-    check($signed(value[31:16]) == int'(value[9:0]), $sformatf(
-          "PAGES available %0d after the fill, free %0d", $signed(value[31:16]), value[9:0]));
-    if (u_model.idle_free_pages != int'(value[9:0]))
-      $display("free pages after the fill: %0d", value[9:0]);
-    u_model.set_idle_free_pages(value[9:0]);
+    check(
+        value[9:0] == 10'(u_model.idle_free_pages) && value[31:16] == 16'(u_model.idle_free_pages),
+        $sformatf(
+        "PAGES free %0d available %0d after the fill, expected %0d for both",
+        value[9:0],
+        $signed(
+            value[31:16]
+        ),
+        u_model.idle_free_pages
+        ));
   endtask
 
   task automatic wait_busy_low(int limit = 2000);
@@ -625,9 +641,12 @@ module tb_top;
     if (busy) fail($sformatf("busy still high %0d cycles after the run started", limit));
   endtask
 
+  // The model does not time the fall of busy after a register write, so the first L0
+  // keeps clear of it.
   task automatic start_run();
     apb_write(RegCtrl, 32'h1 << CtrlRunEn);
     wait_busy_low();
+    repeat (12) @(posedge clk);
   endtask
 
   task automatic boot();
@@ -687,21 +706,15 @@ module tb_top;
   task automatic check_counters(bit expect_idle = 1);
     logic [31:0] value;
     longint low;
-    longint high;
     expect_range(RegDtTotal, busy_cycles - 4, busy_cycles + 4, "DT_TOTAL against the busy port");
     for (int code = 1; code < 14; code++) begin
-      expect_range(
-          RegViolCount + 16'(4 * code), u_model.viol_count[code] - u_model.viol_unsure[code],
-          u_model.viol_count[code] + u_model.viol_unsure[code], $sformatf("VIOL_COUNT[%0d]", code));
+      expect_range(RegViolCount + 16'(4 * code), u_model.viol_count[code], u_model.viol_count[code],
+                   $sformatf("VIOL_COUNT[%0d]", code));
     end
     for (int link = 0; link < int'(NumLinks); link++) begin
       for (int kind = 0; kind < 8; kind++) begin
-        low  = u_model.link_count[link][kind];
-        high = low;
-        if (kind == LINK_EV_STRAY) high += u_model.loose_words[link];
-        if (kind == LINK_EV_NO_END) high += u_model.no_end_unsure[link];
-        if (high > 16'hFFFF) high = 16'hFFFF;
-        expect_range(RegLinkErr + 16'(32 * link + 4 * kind), low, high, $sformatf(
+        low = u_model.link_count[link][kind];
+        expect_range(RegLinkErr + 16'(32 * link + 4 * kind), low, low, $sformatf(
                      "LINK_ERR[%0d][%0d]", link, kind));
       end
     end
@@ -716,9 +729,7 @@ module tb_top;
           "IRQ_STATUS.VIOLATION %b, model %b", value[IrqViolation], u_model.irq_status[IrqViolation]
           ));
     check(
-        value[IrqLinkError] == u_model.irq_status[IrqLinkError] ||
-            (value[IrqLinkError] && link_error_unsure()),
-        $sformatf(
+        value[IrqLinkError] == u_model.irq_status[IrqLinkError], $sformatf(
         "IRQ_STATUS.LINK_ERROR %b, model %b", value[IrqLinkError], u_model.irq_status[IrqLinkError]
         ));
     check(value[IrqHalt] == u_model.irq_status[IrqHalt], $sformatf(
@@ -727,14 +738,6 @@ module tb_top;
           "irq %b with IRQ_STATUS %05b and IRQ_ENABLE %05b", irq, value[4:0], u_model.irq_enable));
     if (expect_idle) check_idle();
   endtask
-
-  // Counts the model keeps as a range may have raised IRQ_STATUS.LINK_ERROR
-  function automatic bit link_error_unsure();
-    for (int link = 0; link < int'(NumLinks); link++) begin
-      if (u_model.loose_words[link] > 0 || u_model.no_end_unsure[link] > 0) return 1;
-    end
-    return 0;
-  endfunction
 
   task automatic check_idle();
     logic [31:0] value;

@@ -346,7 +346,9 @@ task automatic test_corner_reserve_exact();
   while (!(trig_valid && trig_msg.kind == TRIG_L0 && trig_msg.evt == taken[0].evt));
   check(!busy, "busy high in the cycle of the L0 at the reserve edge");
   @(posedge clk);
-  check(busy, "busy low in the cycle after the L0 that crossed the page threshold");
+  check(!busy, "busy high in the cycle after the L0 at the reserve edge (the port is registered)");
+  @(posedge clk);
+  check(busy, "busy low in the second cycle after the L0 that crossed the page threshold");
   repeat (20) @(posedge clk);
   apb_read(RegStatus, status);
   check(status[4+BUSY_PAGE], "busy cause page not set at the reserve");
@@ -467,6 +469,8 @@ task automatic r1_round();
   for (int index = 0; index <= count; index++) begin
     fields[index] = new_l0();
     apb_write(RegLinkEn, index < count ? r1_masks[index] : 12'hFFF);
+    // busy follows a LINK_EN write after a latency that the model does not time
+    repeat (12) @(posedge clk);
     start = now() + 2;
     trig_at(start, TRIG_L0, fields[index]);
     trig_at(start + 200, TRIG_L1A, fields[index]);
@@ -477,6 +481,9 @@ task automatic r1_round();
       for (int link = 0; link < int'(NumLinks); link++) plan_length[link] = tb_cap[link];
       send_sections(fields[index], start + 400);
     end
+
+    // the L0 takes the mask before the next write
+    while (now() < start + 4) @(posedge clk);
   end
   wait_events_complete(400000);
   repeat (100) @(posedge clk);
@@ -520,7 +527,7 @@ task automatic test_r1_page_drain();
 endtask
 
 // R2: eight one-line sections back to back on all twelve links
-task automatic r2_round(int reject_index);
+task automatic r2_round(int reject_index, int length_min, int length_max);
   l0_fields_t fields[8];
   link_in_t words[$];
   longint start;
@@ -534,8 +541,8 @@ task automatic r2_round(int reject_index);
   for (int link = 0; link < int'(NumLinks); link++) begin
     words = {};
     for (int index = 0; index < 8; index++) begin
-      build_section(words, fields[index].evt, aligned(fields[index].bc, link), random_range(1, 4),
-                    plain(0));
+      build_section(words, fields[index].evt, aligned(fields[index].bc, link), random_range(
+                    length_min, length_max), plain(0));
     end
     link_add(link, start + 200, words);
   end
@@ -547,8 +554,8 @@ task automatic test_r2_one_line();
   set_all_caps(128);
   set_reserve(0, 96);
   start_run();
-  r2_round(-1);
-  r2_round(3);
+  r2_round(-1, 1, 4);
+  r2_round(3, 1, 4);
   check(u_scoreboard.compared == 15, $sformatf("%0d fragments, expected 15", u_scoreboard.compared
         ));
   check_counters();
@@ -984,7 +991,7 @@ task automatic test_link_errors();
   expect_model_link(6, LINK_EV_STRAY, 1 + 12 + 2);
   expect_model_link(7, LINK_EV_STRAY, 1 + 60 + 2);
   expect_model_link(7, LINK_EV_MISSING, 1);
-  expect_model_link(8, LINK_EV_STRAY, 1);
+  expect_model_link(8, LINK_EV_STRAY, 2);
   expect_model_link(9, LINK_EV_NO_END, 1);
   expect_model_link(0, LINK_EV_STRAY, 1 + 20 + 2);
   for (int kind = 1; kind < 4; kind++) expect_model_link(kind, LINK_EV_STRAY, 1 + 4 + 2);
@@ -1272,6 +1279,360 @@ task automatic test_target_page_eff();
   check_counters();
 endtask
 
+// R12: L0s one cycle either side of the reaction-time edge and of busy falling
+// Six L0s one bunch apart leave two free slots with RESERVE.SLOT at 2, so busy rises
+// in the second cycle after the sixth. L0s sit on bunch strobes (odd trigger cycles).
+localparam int unsigned R12Reaction = 4;
+
+task automatic r12_fill(output l0_fields_t fill[6], output longint last_l0);
+  longint start;
+  start = now() + 20;
+  if (start % 2 == 0) start++;
+  for (int index = 0; index < 6; index++) begin
+    fill[index] = new_l0();
+    trig_at(start + 2 * index, TRIG_L0, fill[index]);
+  end
+  last_l0 = start + 10;
+endtask
+
+// The probe event is L1-accepted with data on link 0, so its fragment carries the
+// trigger status. The fill events end at L1.
+task automatic r12_release(l0_fields_t fill[6], l0_fields_t probe, longint at);
+  for (int index = 0; index < 6; index++) trig_at(at + 2 * index, TRIG_L1R, fill[index]);
+  probe_accept(probe, at + 20);
+endtask
+
+task automatic probe_accept(l0_fields_t probe, longint at);
+  plan_all(20, 0);
+  plan_mask = 12'h001;
+  trig_at(at, TRIG_L1A, probe);
+  trig_at(at + 1200, TRIG_L2A, probe);
+  send_sections(probe, at + 100);
+endtask
+
+// busy must read low in the cycles of the L0 and the next one, high in the one after
+task automatic r12_watch_rise(evt_cnt_t evt);
+  do @(posedge clk); while (!(trig_valid && trig_msg.kind == TRIG_L0 && trig_msg.evt == evt));
+  check(!busy, "R12: busy high in the cycle of the L0 that crossed the slot threshold");
+  @(posedge clk);
+  check(!busy, "R12: busy high in the cycle after the crossing L0 (the port is registered)");
+  @(posedge clk);
+  check(busy, "R12: busy low in the second cycle after the crossing L0");
+endtask
+
+// busy must read high in the cycle after the freeing L1R and low in the one after
+task automatic r12_watch_fall(evt_cnt_t evt);
+  logic [5:0] trace;
+  do @(posedge clk); while (!(trig_valid && trig_msg.kind == TRIG_L1R && trig_msg.evt == evt));
+  for (int index = 0; index < 6; index++) begin
+    @(posedge clk);
+    trace[index] = busy;
+  end
+  check(trace[2:0] == 3'b011, $sformatf(
+        "R12: busy in the six cycles after the freeing L1R %b (first on the right), expected xxx011",
+        trace
+        ));
+endtask
+
+task automatic r12_edge_round(int offset, int expected_busy_viol);
+  l0_fields_t fill[6];
+  l0_fields_t probe;
+  longint last_l0;
+  int count_before;
+  count_before = u_model.viol_count[VIOL_L0_BUSY];
+  r12_fill(fill, last_l0);
+  probe = new_l0();
+  trig_at(last_l0 + 2 + offset, TRIG_L0, probe);
+  r12_watch_rise(fill[5].evt);
+  r12_release(fill, probe, last_l0 + 200);
+  drain();
+  check(u_model.viol_count[VIOL_L0_BUSY] - count_before == expected_busy_viol, $sformatf(
+        "model check: L0 %0d cycles after busy rose gave %0d L0_BUSY reports, hand-computed %0d",
+        offset,
+        u_model.viol_count[VIOL_L0_BUSY] - count_before,
+        expected_busy_viol
+        ));
+endtask
+
+// An L1R in cycle m frees a slot, so busy is low in m+3 only (the probe takes the slot)
+task automatic r12_fall_round(int offset, int expected_busy_viol);
+  l0_fields_t fill[6];
+  l0_fields_t probe;
+  longint last_l0;
+  longint free_at;
+  int count_before;
+  count_before = u_model.viol_count[VIOL_L0_BUSY];
+  r12_fill(fill, last_l0);
+  probe   = new_l0();
+  free_at = last_l0 + 2 + 4 * R12Reaction + 20;
+  trig_at(free_at, TRIG_L1R, fill[0]);
+  trig_at(free_at + offset, TRIG_L0, probe);
+  for (int index = 1; index < 6; index++) trig_at(free_at + 200 + 2 * index, TRIG_L1R, fill[index]);
+  probe_accept(probe, free_at + 220);
+  r12_watch_fall(fill[0].evt);
+  drain();
+  check(u_model.viol_count[VIOL_L0_BUSY] - count_before == expected_busy_viol, $sformatf(
+        "model check: L0 %0d cycles after the freeing L1R gave %0d L0_BUSY reports, hand-computed %0d",
+        offset,
+        u_model.viol_count[VIOL_L0_BUSY] - count_before,
+        expected_busy_viol
+        ));
+endtask
+
+task automatic test_r12_reaction();
+  boot();
+  apb_write(RegLinkEn, 32'h001);
+  apb_write(RegReactionTime, R12Reaction);
+  set_reserve(2, 96);
+  start_run();
+  // busy age R at 2R cycles after the rise, R+1 one cycle later
+  r12_edge_round(2 * R12Reaction, 0);
+  r12_edge_round(2 * R12Reaction + 1, 1);
+  r12_edge_round(0, 0);
+  r12_edge_round(-1, 0);
+  r12_fall_round(2, 1);
+  r12_fall_round(3, 0);
+  expect_model_viol(VIOL_L0_BUSY, 2);
+  expect_model_viol(VIOL_L0_NO_RES, 0);
+  expect_model_viol(VIOL_EVT_SEQUENCE, 0);
+  check(u_model.l0_while_busy == 4, $sformatf(
+        "model check: %0d L0s while busy, hand-computed 4", u_model.l0_while_busy));
+  check(u_scoreboard.compared == 6, $sformatf("%0d fragments, expected 6", u_scoreboard.compared));
+  check_counters();
+endtask
+
+// R10: eight events of empty sections back to back on all twelve links
+task automatic test_r10_empty_sections();
+  boot();
+  set_all_caps(128);
+  set_reserve(0, 96);
+  start_run();
+  r2_round(-1, 0, 0);
+  r2_round(5, 0, 0);
+  r2_round(-1, 0, 1);
+  check(u_scoreboard.compared == 23, $sformatf("%0d fragments, expected 23", u_scoreboard.compared
+        ));
+  for (int link = 0; link < int'(NumLinks); link++) expect_model_link(link, LINK_EV_SECTION, 24);
+  check_counters();
+endtask
+
+// R10: eleven dead links beside one healthy link
+task automatic test_r10_dead_links();
+  traffic_t traffic;
+  localparam int Healthy = 6;
+  boot();
+  apb_write(RegLinkTimeout, 200);
+  start_run();
+  for (int link = 0; link < int'(NumLinks); link++) if (link != Healthy) link_set_dead(link, 1);
+  traffic = traffic_default();
+  traffic.events = 24;
+  traffic.l0_per_bunch = 0.003;
+  traffic.l1_delay = 100;
+  traffic.l2_delay = 600;
+  traffic.data_delay = 60;
+  traffic.size_min = 0;
+  traffic.size_max = 150;
+  traffic.idle_percent = 5;
+  traffic.l2_accept_percent = 85;
+  run_traffic(traffic);
+  drain();
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    if (link == Healthy) continue;
+    check(u_model.link_count[link][LINK_EV_MISSING] == u_model.link_count[Healthy][LINK_EV_SECTION],
+          $sformatf("model check: dead link %0d must close every event as missing", link));
+  end
+  check(u_model.link_count[Healthy][LINK_EV_MISSING] == 0,
+        "model check: the healthy link closed an event as missing");
+  check(u_scoreboard.compared + u_model.events_discarded == u_model.l0_taken, $sformatf(
+        "%0d fragments and %0d discards for %0d events",
+        u_scoreboard.compared,
+        u_model.events_discarded,
+        u_model.l0_taken
+        ));
+  check_counters();
+endtask
+
+// DATALESS CLOSES FOLLOWED BY A HEADER
+// Link 5 closes a run of events without data, then the header of its next event
+// arrives gap idle cycles after the last close. Link 0 carries data for every event.
+localparam int unsigned DatalessLink = 5;
+localparam link_mask_t DatalessMask = 12'h021;
+
+// Events outside the mask of link 5 close as soon as the event before them does
+task automatic dataless_masked_round(int count, int gap);
+  l0_fields_t fields[8];
+  link_in_t words[$];
+  longint start;
+  apb_write(RegLinkEn, DatalessMask);
+  for (int index = 0; index <= count + 1; index++) begin
+    if (index == 1) apb_write(RegLinkEn, 12'h001);
+    if (index == count + 1) apb_write(RegLinkEn, DatalessMask);
+    fields[index] = new_l0();
+    trig_at(now() + 2, TRIG_L0, fields[index]);
+    repeat (8) @(posedge clk);
+  end
+  start = now() + 2;
+  plan_all(0, 0);
+  plan_mask = 12'h001;
+  for (int index = 0; index <= count + 1; index++) begin
+    trig_at(start + 2 * index, TRIG_L1A, fields[index]);
+    trig_at(start + 1000 + 2 * index, TRIG_L2A, fields[index]);
+    plan_length[0] = 10 + index;
+    send_sections(fields[index], start + 100);
+  end
+  words = {};
+  build_section(words, fields[0].evt, aligned(fields[0].bc, DatalessLink), 30, plain(0));
+  repeat (gap) words.push_back('0);
+  build_section(words, fields[count+1].evt, aligned(fields[count+1].bc, DatalessLink), 17, plain(0
+                ));
+  link_add(DatalessLink, start + 150, words);
+  drain();
+endtask
+
+// Events whose link deadline passes close as missing. The first count-3 go overdue
+// early and are read out, so that the event with data finds a slot, and the last
+// three close back to back just before its header.
+task automatic dataless_overdue_round(int count, int gap, int timeout_cycles);
+  l0_fields_t fields[9];
+  link_in_t words[$];
+  longint start;
+  longint late;
+  longint last_deadline;
+  int early;
+  early = count - 3;
+  start = now() + 2;
+  plan_all(0, 0);
+  plan_mask = 12'h001;
+  for (int index = 0; index < count; index++) begin
+    fields[index] = new_l0();
+    trig_at(start + 2 * index, TRIG_L0, fields[index]);
+  end
+  for (int index = 0; index < count; index++) begin
+    late = index < early ? start + 100 : start + 600;
+    trig_at(late + 2 * index, TRIG_L1A, fields[index]);
+    trig_at(late + 2 * index + (index < early ? 300 : 1000), TRIG_L2A, fields[index]);
+    plan_length[0] = 5 + index;
+    send_sections(fields[index], late + 2 * index + 40);
+  end
+
+  // the deadline of the last L1A (cycle a) is seen about two cycles after a + timeout
+  last_deadline = start + 600 + 2 * (count - 1) + timeout_cycles + 2;
+  fields[count] = new_l0();
+  trig_at(last_deadline - 180, TRIG_L0, fields[count]);
+  trig_at(last_deadline - 150, TRIG_L1A, fields[count]);
+  trig_at(last_deadline + 850, TRIG_L2A, fields[count]);
+  plan_length[0] = 9;
+  send_sections(fields[count], last_deadline - 100);
+  words = {};
+  build_section(words, fields[count].evt, aligned(fields[count].bc, DatalessLink), 13, plain(0));
+  link_add(DatalessLink, last_deadline + 1 + gap, words);
+  drain();
+endtask
+
+task automatic test_link_dataless_header();
+  boot();
+  set_all_caps(128);
+  set_reserve(0, 0);
+  start_run();
+  for (int count = 4; count <= 6; count++) begin
+    for (int gap = 0; gap <= 8; gap++) begin
+      dataless_masked_round(count, gap);
+    end
+  end
+  apb_write(RegCtrl, 32'h0);
+  apb_write(RegLinkTimeout, 100);
+  start_run();
+  apb_write(RegLinkEn, DatalessMask);
+  for (int count = 4; count <= 8; count++) begin
+    for (int gap = 0; gap <= 8; gap++) begin
+      dataless_overdue_round(count, gap, 200);
+    end
+  end
+  expect_model_link(DatalessLink, LINK_EV_STRAY, 0);
+  expect_model_link(DatalessLink, LINK_EV_NO_END, 0);
+  expect_model_link(DatalessLink, LINK_EV_TIMEOUT, 0);
+  expect_model_link(DatalessLink, LINK_EV_MISSING, 9 * (4 + 5 + 6 + 7 + 8));
+  expect_model_link(DatalessLink, LINK_EV_SECTION, 9 * 3 * 2 + 9 * (5 + 6 + 7 + 8 + 9));
+  check(u_model.events_discarded == 0, "model check: an event was discarded");
+  check_counters();
+endtask
+
+// AHEAD-BY-ONE HEADER INTO AN EVENT OUTSIDE THE LINK MASK
+// Event B is outside the mask of link 4. Its header on link 4 is stray, before the
+// section of event A (which it follows) and after it, and so is every word after it.
+task automatic test_link_ahead_masked();
+  l0_fields_t fields[3];
+  link_in_t words[$];
+  longint start;
+  int stray;
+  boot();
+  start_run();
+  stray = 0;
+  for (int round = 0; round < 2; round++) begin
+    apb_write(RegLinkEn, 12'hFFF);
+    fields[0] = new_l0();
+    trig_at(now() + 2, TRIG_L0, fields[0]);
+    repeat (8) @(posedge clk);
+    apb_write(RegLinkEn, 12'hFEF);
+    fields[1] = new_l0();
+    trig_at(now() + 2, TRIG_L0, fields[1]);
+    repeat (8) @(posedge clk);
+    apb_write(RegLinkEn, 12'hFFF);
+    fields[2] = new_l0();
+    trig_at(now() + 2, TRIG_L0, fields[2]);
+    repeat (8) @(posedge clk);
+    start = now() + 2;
+    plan_all(40, 0);
+    plan_mask = 12'hFEF;
+    for (int index = 0; index < 3; index++) begin
+      trig_at(start + 2 * index, TRIG_L1A, fields[index]);
+      trig_at(start + 1600 + 2 * index, TRIG_L2A, fields[index]);
+      send_sections(fields[index], start + 100 + 200 * index);
+    end
+    words = {};
+    if (round == 1) build_section(words, fields[0].evt, aligned(fields[0].bc, 4), 40, plain(0));
+    build_section(words, fields[1].evt, aligned(fields[1].bc, 4), 6 + round, plain(0));
+    stray += 1 + 6 + round + 2;
+    // In the first round the header of event 1 comes while event 0 is expected. Event 1
+    // is the event after the expected one, so event 0 closes MISSING and the late
+    // section of event 0 is stray as well ("Header check").
+    if (round == 0) begin
+      build_section(words, fields[0].evt, aligned(fields[0].bc, 4), 40, plain(0));
+      stray += 1 + 40 + 2;
+    end
+    build_section(words, fields[2].evt, aligned(fields[2].bc, 4), 40, plain(0));
+    link_add(4, start + 150, words);
+    drain();
+  end
+  expect_model_link(4, LINK_EV_STRAY, stray);
+  expect_model_link(4, LINK_EV_MISSING, 1);
+  expect_model_link(4, LINK_EV_SECTION, 4);
+  check(u_scoreboard.compared == 6, $sformatf("%0d fragments, expected 6", u_scoreboard.compared));
+  check_counters();
+endtask
+
+// RESIDUE WORST CASE
+// Whole-page sections take every free page (as in the R1 test), and the readout
+// returns them in link and chain order. Eight events of one-line sections then run
+// on all twelve links at full rate, twice.
+task automatic test_residue_worst();
+  boot();
+  apb_write(RegLinkTimeout, 12000);
+  r1_plan();
+  set_reserve(0, 0);
+  start_run();
+  r1_round();
+  expect_model_viol(VIOL_L0_NO_RES, 1);
+  apb_write(RegCtrl, 32'h0);
+  set_all_caps(128);
+  start_run();
+  r2_round(-1, 1, 4);
+  r2_round(2, 1, 4);
+  check(u_scoreboard.compared == r1_masks.size() + 15, $sformatf(
+        "%0d fragments, expected %0d", u_scoreboard.compared, r1_masks.size() + 15));
+  check_counters();
+endtask
+
 // DISPATCH
 // One process per test keeps the generated code of the tests apart.
 `define TB_TOP_TEST(NAME, CALL) \
@@ -1306,6 +1667,13 @@ endtask
 `TB_TOP_TEST("top_target_dead_time", test_target_dead_time())
 `TB_TOP_TEST("top_target_rdo_util", test_target_rdo_util())
 `TB_TOP_TEST("top_target_page_eff", test_target_page_eff())
+`TB_TOP_TEST("top_r12_reaction", test_r12_reaction())
+`TB_TOP_TEST("top_r10_empty_sections", test_r10_empty_sections())
+`TB_TOP_TEST("top_r10_dead_links", test_r10_dead_links())
+`TB_TOP_TEST("top_link_dataless_header", test_link_dataless_header())
+`TB_TOP_TEST("top_link_ahead_masked", test_link_ahead_masked())
+`TB_TOP_TEST("top_residue_worst", test_residue_worst())
+`include "tb_top_feature_tests.svh"
 
 `undef TB_TOP_TEST
 
@@ -1324,5 +1692,7 @@ function automatic bit known_test(string name);
                       "top_corner_l2a_not_l1a", "top_corner_daq_pause", "top_r1_page_drain", "top_r2_one_line",
                       "top_r4_builder_reset", "top_r6_dead_link", "top_r7_page_cross", "top_reset_traffic", "top_link_reset",
                       "top_rand_init", "top_trig_errors", "top_link_errors", "top_regs", "top_target_dead_time",
-                      "top_target_rdo_util", "top_target_page_eff"};
+                      "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
+                      "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
+                      "top_link_ahead_masked", "top_residue_worst"} || feature_test(name);
 endfunction

@@ -18,18 +18,19 @@
 //   An L0 whose acceptance could flip within that
 //   uncertainty (frees or closes within a window of cycles around it) is counted in
 //   l0_unsure; tests keep it at zero.
-// - Trigger messages and link words act in the cycle they are sampled. Tests leave
-//   margins (tens of cycles) between an L1A and its link data, and keep decisions,
-//   timeouts and link deadlines clear of their exact bunch boundaries.
+// - Link words act in the cycle they are sampled, trigger messages in the cycle after,
+//   judged against busy as it was when they were sampled. Tests leave margins (tens
+//   of cycles) between an L1A and its link data, and keep decisions, timeouts and
+//   link deadlines clear of their exact bunch boundaries.
 // - The fill of the free list is not timed. A test calls note_fill_done() once it
 //   has seen STATUS.FILL_DONE or busy fall.
 // - Recovery busy after a builder or link reset lasts a fixed time.
-// - Where the specification leaves a count open, the model keeps a range: words that
-//   a link discards outside a stray section (loose words) may count as stray words,
-//   and a rejected section cut by a HEADER may count as a section without END.
-// - The number of free pages at idle is left open (the free list excludes the links'
-//   spare pages and the allocator's prefetch queue). A test reads PAGES at idle after
-//   the fill and gives it to set_idle_free_pages(); every later page count follows.
+// - Busy is exact where it follows trigger messages. Where it follows the builder or
+//   a register write, an L0 within two bunches of the reaction-time edge, or within
+//   eight cycles of such a busy edge that could flip its L0_BUSY report, is counted
+//   in l0_unsure as well, and L0_WHILE_BUSY is kept as a range around such edges.
+// - The free pages at idle are 512 less two spares for each of the twelve links
+//   (488), whatever LINK_EN says.
 module tev_ref_model
   import tev_pkg::*;
   import tev_tb_pkg::*;
@@ -107,7 +108,6 @@ module tev_ref_model
     int pages_held;
     int claim_left;
     int fragment_words;
-    bit busy_unsure;
   } event_t;
 
   event_t events[int];
@@ -141,10 +141,7 @@ module tev_ref_model
 
   // COUNTERS
   int link_count[NumLinks][8];
-  int loose_words[NumLinks];  // discarded outside a stray section
-  int no_end_unsure[NumLinks];  // rejected sections cut by a HEADER
   int viol_count[16];
-  int viol_unsure[16];
   int l0_while_busy;
   int l0_while_busy_unsure;
   int events_read;
@@ -193,10 +190,16 @@ module tev_ref_model
   longint read_last_done;
   int recovery_timer;
 
+  // RECOVERY REQUESTS AND RUN CLEAR
+  localparam int unsigned CmdRunClearBit = 3;
+  bit run_clear_active;  // from the CMD write until the test sees the fill done
+  bit recovery_hold;  // reset timers wait for recovery_over()
+  bit link_reset_now;  // a LINK_RESET write in this cycle, taken before the link words
+  int run_clears;
+
   // EXPECTED FRAGMENTS
   int exp_ids[$];
   logic [31:0] exp_words[int][$];
-  bit exp_busy_unsure[int];
   int exp_published;
   int published_ids[int];  // every published id by number, for the loop-back build
 
@@ -209,8 +212,34 @@ module tev_ref_model
   // BUSY
   logic model_busy;
   busy_causes_t model_causes;
-  int busy_bunches;
+  int busy_bunches;  // bunch strobes since busy rose, up to the cycle before
   longint busy_change_cycle;
+  bit busy_change_exact;  // the last change came from a trigger message
+  int busy_free_slots;  // counts after the previous cycle, for busy
+  int busy_available;
+  link_mask_t busy_link_en;
+  int l0_claim_now;  // claim of the L0 taken in this cycle, or -1
+  int l1_claim_now;  // claims returned by events that ended at L1 in this cycle
+  bit trigger_acted_before;  // a trigger message acted in the previous cycle
+  bit busy_rise_exact;
+  int busy_age_at_fall;
+  bit trigger_acted;
+
+  // TRIGGER PORT REGISTER
+  // A message acts in the cycle after it is presented and is judged against busy and
+  // its age as they were in the cycle of presentation.
+  bit held_valid;
+  trig_msg_t held_msg;
+  bit held_busy;
+  int held_age;
+  longint held_bunch;
+  bit held_while_busy_unsure;
+  bit held_l0_busy_unsure;
+  bit now_busy;
+  int now_age;
+  longint now_bunch;
+  bit now_while_busy_unsure;
+  bit now_l0_busy_unsure;
   bit meas_on;
   longint meas_cycles;
   longint meas_busy;
@@ -287,6 +316,7 @@ module tev_ref_model
   endtask
 
   task automatic violation(viol_code_e code, evt_cnt_t evt = '0);
+    tb_top.u_ref_log.report(code, evt);
     if (debug) $display("MODEL cycle %0d: violation %0d evt %06h", cycle, code, evt);
     if (viol_count[code] < 16'hFFFF) viol_count[code]++;
     set_irq(IrqViolation);
@@ -322,15 +352,11 @@ module tev_ref_model
   endtask
 
   task automatic clear_counters();
+    tb_top.u_ref_log.clear();
     for (int link = 0; link < int'(NumLinks); link++) begin
       for (int kind = 0; kind < 8; kind++) link_count[link][kind] = 0;
-      loose_words[link]   = 0;
-      no_end_unsure[link] = 0;
     end
-    for (int code = 0; code < 16; code++) begin
-      viol_count[code]  = 0;
-      viol_unsure[code] = 0;
-    end
+    for (int code = 0; code < 16; code++) viol_count[code] = 0;
     l0_while_busy = 0;
     l0_while_busy_unsure = 0;
     events_read = 0;
@@ -342,6 +368,13 @@ module tev_ref_model
   task automatic reset_all();
     reset_config();
     clear_counters();
+    held_valid = 0;
+    busy_free_slots = NumSlots;
+    busy_available = 0;
+    busy_link_en = '0;
+    l0_claim_now = -1;
+    l1_claim_now = 0;
+    trigger_acted_before = 0;
     events.delete();
     payload.delete();
     for (int link = 0; link < int'(NumLinks); link++) begin
@@ -374,9 +407,9 @@ module tev_ref_model
     discard_active = 0;
     discard_id = -1;
     recovery_timer = 0;
+    run_clear_active = 0;
     exp_ids.delete();
     exp_words.delete();
-    exp_busy_unsure.delete();
     model_busy = 1'b1;
     model_causes = '0;
     model_causes[BUSY_FORCED] = 1'b1;
@@ -389,11 +422,7 @@ module tev_ref_model
   task automatic note_fill_done();
     filled = 1;
     update_busy();
-  endtask
-
-  task automatic set_idle_free_pages(int pages);
-    free_pages += pages - idle_free_pages;
-    idle_free_pages = pages;
+    busy_change_exact = 1;
   endtask
 
   task automatic stat_clear();
@@ -417,6 +446,8 @@ module tev_ref_model
   function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
     if (strb != 4'hF) return 1;
     if (addr[1:0] != 2'b00) return 1;
+    if ((addr == RegCmd || addr == RegLinkReset) && request_refused(addr, data)) return 1;
+    if (feature_writable(addr)) return 0;
     case (addr)
       RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve, RegHaltMask,
       RegIrqStatus, RegIrqEnable:
@@ -442,6 +473,7 @@ module tev_ref_model
     if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks) return 0;
     if (addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks) return 0;
     if (addr >= RegLinkErr && addr < RegLinkErr + 32 * NumLinks) return 0;
+    if (feature_readable(addr)) return 0;
     return 1;
   endfunction
 
@@ -528,9 +560,12 @@ module tev_ref_model
         if (data[CmdHaltClear] && !halt_now) halted = 0;
         if (data[CmdBuilderReset]) builder_reset();
         if (data[CmdCounterClear]) clear_counters();
+        if (data[CmdRunClearBit]) run_clear();
       end
       RegLinkReset: begin
-        for (int link = 0; link < int'(NumLinks); link++) if (data[link]) link_reset(link);
+        if (!link_reset_now) begin
+          for (int link = 0; link < int'(NumLinks); link++) if (data[link]) link_reset(link);
+        end
       end
       RegLinkEn: link_en = data[NumLinks-1:0];
       RegOrbitLen: orbit_len = data[11:0];
@@ -637,7 +672,12 @@ module tev_ref_model
     bc = bunch_word[11:0];
     valid = lk_hdr_valid[link] && bunch_word[15:12] == 4'h0 && int'(bc) < int'(orbit_len);
     expected = lk_queue[link].size() > 0 ? lk_queue[link][0] : -1;
-    following = lk_queue[link].size() > 1 ? lk_queue[link][1] : -1;
+    // The event after the expected one is the next L1-accepted event, in the link's
+    // mask or not ("Header check").
+    following = -1;
+    foreach (order[index]) begin
+      if (order[index] == expected && index + 1 < order.size()) following = order[index+1];
+    end
     if (!valid) begin
       lk_state[link] = LkStray;
       lk_end_seen[link] = 0;
@@ -648,7 +688,13 @@ module tev_ref_model
             following, link
         )) begin
       close_section(link, expected, 8'(1 << FLAG_MISSING));
-      open_section(link, following, 0);
+      if (events[following].mask[link]) begin
+        open_section(link, following, 0);
+      end else begin
+        lk_state[link] = LkStray;
+        lk_end_seen[link] = 0;
+        count_link(link, LINK_EV_STRAY, 1);
+      end
     end else begin
       lk_state[link] = LkStray;
       lk_end_seen[link] = 0;
@@ -685,16 +731,8 @@ module tev_ref_model
 
   task automatic header_word(int link, link_in_t word);
     case (lk_state[link])
-      LkPay, LkEnd1: close_section(link, lk_open[link], lk_flags[link] | 8'(1 << FLAG_NO_END));
-      LkConsume: begin
-        // a rejected section cut by a HEADER is abandoned: whether it counts as no END is open
-        if (lk_rejected[link]) begin
-          close_section(link, lk_open[link], lk_flags[link]);
-          no_end_unsure[link]++;
-        end else begin
-          close_section(link, lk_open[link], lk_flags[link] | 8'(1 << FLAG_NO_END));
-        end
-      end
+      LkPay, LkEnd1, LkConsume:
+      close_section(link, lk_open[link], lk_flags[link] | 8'(1 << FLAG_NO_END));
       LkHdr1, LkHdr2: count_link(link, LINK_EV_STRAY, 1);
       default: ;
     endcase
@@ -707,21 +745,26 @@ module tev_ref_model
     logic [3:0] kind;
     bit is_end;
     if (!word.valid) return;
-    if (lk_reset_timer[link] > 0) return;
     kind   = word.data[15:12];
     is_end = word.ctrl && kind == CTRL_END;
     if (word.ctrl && kind == CTRL_IDLE) return;
+
+    // every other word a link in reset discards is stray
+    if (lk_reset_timer[link] > 0) begin
+      count_link(link, LINK_EV_STRAY, 1);
+      return;
+    end
     if (word.ctrl && kind == CTRL_HEADER) begin
       header_word(link, word);
       return;
     end
     case (lk_state[link])
-      LkWait, LkDiscard: loose_words[link]++;
+      LkWait, LkDiscard: count_link(link, LINK_EV_STRAY, 1);
       LkHdr1, LkHdr2: begin
+        // the abandoned HEADER and the interrupting word, discarded outside a section
         if (word.ctrl) begin
-          count_link(link, LINK_EV_STRAY, 1);
+          count_link(link, LINK_EV_STRAY, 2);
           lk_state[link] = LkWait;
-          loose_words[link]++;
         end else if (lk_state[link] == LkHdr1) begin
           lk_hdr_low[link] = word.data;
           lk_state[link]   = LkHdr2;
@@ -757,6 +800,31 @@ module tev_ref_model
     endcase
   endtask
 
+  function automatic bit deadline_due(int link);
+    if (lk_queue[link].size() == 0) return 0;
+    return previous_bunch - events[lk_queue[link][0]].l1a_bunch >= longint'(link_timeout);
+  endfunction
+
+  // A HEADER or the second END wins over a deadline seen in the same cycle. Any other
+  // word meets the closed section and is discarded as stray.
+  function automatic bit word_wins_deadline(int link, link_in_t word);
+    bit is_end;
+    if (!word.valid || !word.ctrl || lk_reset_timer[link] > 0) return 0;
+    if (word.data[15:12] == CTRL_HEADER) return 1;
+    is_end = word.data[15:12] == CTRL_END;
+    return is_end && (lk_state[link] == LkEnd1 || (lk_state[link] == LkConsume && lk_end_seen[link]));
+  endfunction
+
+  task automatic link_cycle(int link, link_in_t word);
+    if (deadline_due(link) && !word_wins_deadline(link, word)) begin
+      link_deadlines(link);
+      link_word(link, word);
+    end else begin
+      link_word(link, word);
+      link_deadlines(link);
+    end
+  endtask
+
   task automatic link_deadlines(int link);
     int id;
     link_state_e previous_state;
@@ -766,7 +834,9 @@ module tev_ref_model
       previous_state = lk_state[link];
       if (lk_open[link] == id) close_section(link, id, lk_flags[link] | 8'(1 << FLAG_TIMEOUT));
       else close_section(link, id, 8'(1 << FLAG_MISSING));
-      lk_state[link] = previous_state == LkStray ? LkStray : LkDiscard;
+      // a header already under way belongs to a later event and is kept
+      if (!(previous_state inside {LkStray, LkHdr1, LkHdr2})) lk_state[link] = LkDiscard;
+      else lk_state[link] = previous_state;
     end
   endtask
 
@@ -791,6 +861,7 @@ module tev_ref_model
   endtask
 
   task automatic end_at_l1(int id);
+    l1_claim_now += events[id].claim_left;
     claim_out -= events[id].claim_left;
     note_return(events[id].claim_left, 1);
     in_flight--;
@@ -826,15 +897,13 @@ module tev_ref_model
     int recent_slots;
     int soon_pages;
     int soon_slots;
-    bit busy_unsure;
     status = '0;
     if (!first_l0 && message.evt != evt_cnt_t'(last_l0_evt + 1)) status[TSTAT_EVT_SEQ] = 1'b1;
     first_l0 = 0;
     last_l0_evt = message.evt;
-    if (model_busy) l0_while_busy++;
-    if (cycle - busy_change_cycle < 4) l0_while_busy_unsure++;
-    if (model_busy && busy_bunches > int'(reaction_time)) status[TSTAT_L0_BUSY] = 1'b1;
-    busy_unsure = model_busy && (busy_bunches - int'(reaction_time)) inside {[-2 : 2]};
+    if (held_busy) l0_while_busy++;
+    if (held_while_busy_unsure) l0_while_busy_unsure++;
+    if (held_busy && held_age > int'(reaction_time)) status[TSTAT_L0_BUSY] = 1'b1;
     claim = claim_of_mask(link_en);
 
     // decisions that frees or closes near this cycle could flip
@@ -855,7 +924,8 @@ module tev_ref_model
       soon_pages += events[discard_id].pages_held;
       soon_slots++;
     end
-    decision = l0_decision(NumSlots - in_flight, available_pages(), claim);
+    // taken against the counts after the cycle of presentation ("Reserves and busy")
+    decision = l0_decision(busy_free_slots, busy_available, claim);
     if (debug) begin
       string line;
       line = "";
@@ -883,9 +953,10 @@ module tev_ref_model
     end
     if (status[TSTAT_L0_BUSY]) violation(VIOL_L0_BUSY, message.evt);
     else if (status[TSTAT_EVT_SEQ]) violation(VIOL_EVT_SEQUENCE, message.evt);
-    if (busy_unsure) begin
-      viol_unsure[VIOL_L0_BUSY]++;
-      if (status[TSTAT_EVT_SEQ]) viol_unsure[VIOL_EVT_SEQUENCE]++;
+    if (held_l0_busy_unsure) begin
+      l0_unsure++;
+      $display("MODEL-UNSURE cycle %0d: L0 evt %0d after %0d bunches of busy, reaction time %0d",
+               cycle, message.evt, held_age, reaction_time);
     end
 
     id = next_id++;
@@ -897,7 +968,7 @@ module tev_ref_model
         cluster: message.cluster,
         mask: link_en,
         status: status,
-        l0_bunch: bunch,
+        l0_bunch: held_bunch,
         l1a_bunch: 0,
         l0_cycle: cycle,
         l1a_cycle: 0,
@@ -913,8 +984,7 @@ module tev_ref_model
         used: '0,
         pages_held: 0,
         claim_left: claim,
-        fragment_words: 0,
-        busy_unsure: busy_unsure
+        fragment_words: 0
     };
     for (int link = 0; link < int'(NumLinks); link++) begin
       events[id].cap[link] = 12'(cap[link]);
@@ -923,12 +993,13 @@ module tev_ref_model
     claim_out += claim;
     in_flight++;
     l0_taken++;
+    l0_claim_now = int'(claim);
     l1_pending.push_back(id);
   endtask
 
   task automatic window_check(int id, bit level_two);
     longint delay;
-    delay = bunch - events[id].l0_bunch;
+    delay = held_bunch - events[id].l0_bunch;
     if (!level_two && (delay < longint'(l1_min) || delay > longint'(l1_max))) begin
       violation(VIOL_L1_WINDOW, events[id].evt);
       events[id].status[TSTAT_L1_WINDOW] = 1'b1;
@@ -999,6 +1070,7 @@ module tev_ref_model
   endtask
 
   task automatic trigger_message(trig_msg_t message);
+    tb_top.u_ref_log.message_begin(message);
     if (debug)
       $display(
           "MODEL cycle %0d bunch %0d: message kind %0d evt %06h bc %03h cluster %0d",
@@ -1086,7 +1158,6 @@ module tev_ref_model
         build_fragment(id, words);
         exp_words[id] = words;
         events[id].fragment_words = words.size();
-        exp_busy_unsure[id] = events[id].busy_unsure;
         exp_ids.push_back(id);
         published_ids[exp_published] = id;
         exp_published++;
@@ -1212,33 +1283,167 @@ module tev_ref_model
     end
   endtask
 
+  // REGISTERS OF THE NEW UNITS
+  function automatic bit feature_writable(logic [15:0] addr);
+    if (addr >= 16'h0280 && addr < 16'h0280 + 4 * NumLinks) return 1;
+    return addr >= 16'h4000 && addr < 16'h4000 + 16'h0400 * NumLinks;
+  endfunction
+
+  function automatic bit feature_readable(logic [15:0] addr);
+    if (addr >= 16'h00A0 && addr <= 16'h00B4) return 1;
+    if (addr >= 16'h2000 && addr < 16'h2808) return 1;
+    if (addr >= 16'h2810 && addr <= 16'h2830) return 1;
+    return feature_writable(addr);
+  endfunction
+
+  // RECOVERY HOOKS
+  function automatic bit recovery_busy();
+    if (run_clear_active || recovery_timer > 0) return 1;
+    for (int link = 0; link < int'(NumLinks); link++) if (lk_reset_timer[link] > 0) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit request_refused(logic [15:0] addr, logic [31:0] data);
+    logic [2:0] requests;
+    if (addr == RegLinkReset) return |data[NumLinks-1:0] && recovery_busy();
+    requests = {data[CmdRunClearBit], data[CmdBuilderReset], data[CmdHaltClear]};
+    if ($countones(requests) > 1) return 1;
+    return |requests && recovery_busy();
+  endfunction
+
+  // Every event is dropped. A fragment that the builder has already issued keeps its
+  // expected words, because the design closes it with an abort trailer or, if its
+  // trailer is already queued, sends it whole.
+  task automatic run_clear();
+    int kept[$];
+    foreach (exp_ids[index]) begin
+      if (!(exp_ids[index] inside {issue_queue})) kept.push_back(exp_ids[index]);
+      else exp_words.delete(exp_ids[index]);
+    end
+    exp_ids = kept;
+    builder_resets += kept.size();
+    events_aborted += kept.size();
+    run_clears++;
+    run_clear_active = 1;
+    events.delete();
+    payload.delete();
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      lk_state[link] = LkWait;
+      lk_queue[link].delete();
+      lk_open[link] = -1;
+      lk_stored[link] = 0;
+      lk_flags[link] = '0;
+      lk_crc[link] = '1;
+      lk_end_seen[link] = 0;
+      lk_rejected[link] = 0;
+      lk_reset_timer[link] = 0;
+    end
+    l1_pending.delete();
+    l2_pending.delete();
+    order.delete();
+    builder_queue.delete();
+    issue_queue.delete();
+    read_active = 0;
+    read_id = -1;
+    read_free_at.delete();
+    discard_active = 0;
+    discard_id = -1;
+    recovery_timer = 0;
+    first_l0 = 1;
+    halted = 0;
+    free_pages = idle_free_pages;
+    claim_out = 0;
+    in_flight = 0;
+    recent.delete();
+    filled = 0;
+    tb_top.u_ref_inject.clear_lanes();
+  endtask
+
+  // Called by a test in the first cycle after the fill that ends a run clear
+  task automatic run_clear_over();
+    run_clear_active = 0;
+    filled = 1;
+    clear_counters();
+    tb_top.u_ref_log.run_clear_done();
+    update_busy();
+    busy_change_exact = 1;  // the test saw busy fall in this cycle
+  endtask
+
+  // Called by a test at the end of a link or builder reset that it saw
+  task automatic recovery_over();
+    bit links_done;
+    links_done = 0;
+    if (recovery_timer > 0) set_irq(IrqBuilderResetDone);
+    recovery_timer = 0;
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      if (lk_reset_timer[link] > 0) links_done = 1;
+      lk_reset_timer[link] = 0;
+    end
+    if (links_done) set_irq(IrqLinkResetDone);
+    update_busy();
+    busy_change_exact = 1;  // the test saw the end in this cycle
+  endtask
+
   // BUSY
+  // Busy presented in the next cycle. The slot and page causes come from the counts
+  // after the previous cycle less the L0 taken in this one, and the page threshold
+  // from the LINK_EN of the previous cycle ("Reserves and busy"). The claim of an
+  // event that ended at L1 in this cycle counts only after the next one.
   task automatic update_busy();
     int free_slots;
+    int available;
     busy_causes_t causes;
     logic busy_next;
-    free_slots = NumSlots - in_flight;
+    free_slots = busy_free_slots - (l0_claim_now >= 0 ? 1 : 0);
+    available = busy_available - (l0_claim_now >= 0 ? l0_claim_now : 0);
     causes = '0;
     causes[BUSY_SLOT] = free_slots < 1 + int'(slot_reserve);
-    causes[BUSY_PAGE] = available_pages() < int'(claim_of_mask(link_en) + page_reserve);
+    causes[BUSY_PAGE] = available < int'(claim_of_mask(busy_link_en) + page_reserve);
     causes[BUSY_HALT] = halted;
     causes[BUSY_FORCED] = !run_en || force_busy || !filled;
-    causes[BUSY_RECOVERY] = recovery_timer > 0;
+    causes[BUSY_RECOVERY] = recovery_timer > 0 || run_clear_active;
     for (int link = 0; link < int'(NumLinks); link++) begin
       if (lk_reset_timer[link] > 0) causes[BUSY_RECOVERY] = 1'b1;
     end
     busy_next = |causes;
-    if (busy_next != model_busy) busy_change_cycle = cycle;
-    model_busy   = busy_next;
+    // the counts of the previous cycle carry its trigger message, this cycle's L0 too
+    if (busy_next != model_busy) begin
+      busy_change_cycle = cycle;
+      busy_change_exact = trigger_acted || trigger_acted_before;
+      if (busy_next) busy_rise_exact = trigger_acted || trigger_acted_before;
+      else busy_age_at_fall = busy_bunches;
+    end
+    model_busy = busy_next;
     model_causes = causes;
+    trigger_acted_before = trigger_acted;
+    busy_free_slots = NumSlots - in_flight;
+    busy_available = available_pages() - l1_claim_now;
+    busy_link_en = link_en;
+    l0_claim_now = -1;
+    l1_claim_now = 0;
+  endtask
+
+  // Busy of this cycle as the port shows it, and whether the model can time it
+  task automatic present_busy();
+    bit near_change;
+    near_change = !busy_change_exact && cycle - busy_change_cycle <= 8;
+    now_busy = model_busy;
+    now_age = busy_bunches;
+    now_bunch = bunch;
+    now_while_busy_unsure = near_change;
+    now_l0_busy_unsure = (model_busy && !busy_rise_exact &&
+                           (busy_bunches - int'(reaction_time)) inside {[-2 : 2]}) ||
+        (near_change && !model_busy && busy_age_at_fall > int'(reaction_time));
   endtask
 
   // CYCLE
   task automatic step();
     previous_bunch = bunch;
     if (bc_strobe) bunch++;
-    if (bc_strobe && model_busy) busy_bunches++;
     if (!model_busy) busy_bunches = 0;
+    present_busy();
+    if (bc_strobe && model_busy) busy_bunches++;
+    trigger_acted = 0;
     irq_set_now = '0;
     halt_now = 0;
     while (recent.size() > 0 && cycle - recent[0].cycle > longint'(UnsureWindow))
@@ -1250,11 +1455,18 @@ module tev_ref_model
       if (model_busy) meas_busy++;
     end
 
+    // a link reset acts on the word of its own access phase
+    link_reset_now = apb_req.psel && apb_req.penable && apb_req.pwrite &&
+        apb_req.paddr == RegLinkReset && !write_refused(RegLinkReset, apb_req.pwdata,
+                                                        apb_req.pstrb);
+    if (link_reset_now) begin
+      for (int link = 0; link < int'(NumLinks); link++) if (apb_req.pwdata[link]) link_reset(link);
+    end
+    if (filled) tb_top.u_ref_inject.step();
     if (filled) begin
       for (int link = 0; link < int'(NumLinks); link++) begin
-        link_word(link, link_in[link]);
-        link_deadlines(link);
-        if (lk_reset_timer[link] > 0) begin
+        link_cycle(link, tb_top.u_ref_inject.word(link, link_in[link]));
+        if (lk_reset_timer[link] > 0 && !recovery_hold) begin
           lk_reset_timer[link]--;
           if (lk_reset_timer[link] == 0) set_irq(IrqLinkResetDone);
         end
@@ -1262,16 +1474,28 @@ module tev_ref_model
     end
     publish();
     builder_step();
-    if (recovery_timer > 0) begin
+    if (recovery_timer > 0 && !recovery_hold) begin
       recovery_timer--;
       if (recovery_timer == 0) set_irq(IrqBuilderResetDone);
     end
     if (filled) trigger_timeouts();
-    if (filled && run_en && trig_valid) trigger_message(trig_msg);
+    if (filled && held_valid) begin
+      trigger_acted = 1;
+      trigger_message(held_msg);
+    end
+    held_valid = filled && run_en && trig_valid;
+    held_msg = trig_msg;
+    held_busy = now_busy;
+    held_age = now_age;
+    held_bunch = now_bunch;
+    held_while_busy_unsure = now_while_busy_unsure;
+    held_l0_busy_unsure = now_l0_busy_unsure;
     publish();
     if (apb_req.psel && apb_req.penable && apb_req.pwrite) begin
       apb_write(apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
     end
+    tb_top.u_ref_inject.apb_cycle();
+    tb_top.u_ref_log.cycle_end();
     update_busy();
   endtask
 
@@ -1300,11 +1524,17 @@ module tev_ref_model
     exp_published = 0;
     events_aborted = 0;
     builder_resets = 0;
+    run_clears = 0;
+    recovery_hold = 0;
     l0_taken = 0;
     l0_refused = 0;
     l0_unsure = 0;
     read_last_done = 0;
     busy_change_cycle = 0;
+    busy_change_exact = 0;
+    busy_rise_exact = 0;
+    busy_age_at_fall = 0;
+    trigger_acted = 0;
     meas_on = 0;
     stat_clear();
     sync_first  = 0;

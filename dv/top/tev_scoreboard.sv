@@ -151,12 +151,6 @@ module tev_scoreboard
       return;
     end
 
-    // L0 WHILE BUSY AT ITS EDGE: take the design's status bit 3
-    if (tb_top.u_model.exp_busy_unsure[id] && count > 1 && (seen[1] ^ expected[1]) == 32'h0800_0000) begin
-      expected[1] = seen[1];
-      expected[expected.size()-1] = fragment_crc(expected, expected.size() - 1);
-    end
-
     for (int index = 0; index < count && index < int'(expected.size()); index++) begin
       if (seen[index] !== expected[index]) begin
         report($sformatf(
