@@ -155,3 +155,65 @@ Second review and protocol models
      - reserve negative
      - The claim is charged when the allocator grants the link a new spare.
      - ``model/pages.m``; ``ctrl_busy_page``; ``top_corner_reserve_exact``
+
+Review of the changes after the first landing
+---------------------------------------------
+
+The changes after the first full synthesis (busy two cycles after the port, the
+residue-spread free list, close records without a deep queue) and the units still to
+be built (recovery, pattern injector, trigger log) were reviewed once more against
+the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R10
+     - Twelve links send empty sections for eight events back to back, about 2.4
+       closes a cycle, while the descriptor store takes one close per macro per
+       cycle. Without a close queue a close is lost (the slot never reaches STORED and
+       busy stays high) or the link stops advancing and a good header turns stray. A
+       dataless close can also overtake an earlier close that still waits for its
+       lines.
+     - hang, data loss
+     - All of a link's closes, with and without data, pass in order through one path
+       with a stated bound. Only what a close without data carries (slot and flags)
+       has depth. An assertion checks that no close is dropped.
+     - ``top_r10_empty_sections``; ``top_r10_dead_links``; ``link_rx_empty_burst``;
+       ``top_link_dataless_header``
+   * - R11
+     - Run clear under traffic refills all 512 pages while links still hold spares,
+       a current page and queued lines, and the prefetch queue holds popped pages. A
+       page gets two owners, is later pushed twice and overflows its free-list
+       region. The trigger receiver's queues still name the cleared slots, so a late
+       decision hits a slot that a new event holds.
+     - data corruption
+     - Run clear closes the readout stream with an abort trailer and then holds every
+       unit except the register file, the recovery controller, the readout interface
+       and the trigger log in reset. The free list is refilled and the spares taken
+       as after power-on reset.
+     - ``model/pages.m`` (run clear rule; a copy that keeps spares or the prefetch
+       queue fails the one-owner invariant); ``top_run_clear_traffic``;
+       ``top_run_clear_alone``
+   * - R12
+     - With the trigger message registered at the port, an L0 is judged against busy
+       one cycle late. A legal L0 just inside the reaction time is reported (and can
+       halt the run), and a real violator just before busy falls is missed.
+     - false halt, missed violation
+     - Each L0 is judged against busy and its age as they were in the cycle the L0
+       was presented. The specification states which reserve covers a reaction time.
+     - ``top_r12_reaction``; ``ctrl_reaction_edge``; ``ctrl_reaction``
+   * - R13
+     - A log entry with the full message needs four rows of the single-port log
+       macro. A trigger flood then loses entries or holds APB off, and a 64-bit row
+       read as two APB words can be torn by a wrap.
+     - violation not logged, APB hang
+     - One row per entry, the first violation kept whole in registers, a two-entry
+       write queue with a drop counter and an overflow bit, APB reads served first,
+       and the row latched when its low word is read.
+     - ``log_flood``; ``log_random_1``; ``top_log_flood``

@@ -171,20 +171,60 @@ event:
   expected one: the expected event's section closes empty with flag MISSING, and the
   section of the following event opens.
 * Anything else, or no expected event: the header is *stray*. Its words are
-  discarded up to and including the END pair or up to the next HEADER. The stray
-  header counts once as a stray word, and every other discarded word other than
-  IDLE counts once. The link keeps waiting for its expected header.
+  discarded up to and including the END pair or up to the next HEADER. The link
+  keeps waiting for its expected header.
 
 A header never matches if bits 11:8 of the HEADER word or bits 15:12 of the bunch
-word are not zero, or if its bunch counter is ``ORBIT_LEN`` or more. A word in the
-cycle where a section closes by its second END or by a HEADER wins over a deadline
-that passes in the same cycle, so the section gets no TIMEOUT flag.
+word are not zero, or if its bunch counter is ``ORBIT_LEN`` or more. Such a header
+is stray. A word in the cycle where a section closes by its second END or by a
+HEADER wins over a deadline that passes in the same cycle, so the section gets no
+TIMEOUT flag.
+
+The event after the expected one is the next L1-accepted event, whether or not the
+link is in its mask. If it is outside the mask or past its deadline, it closes at
+once without a section after the expected event has closed with MISSING, and the
+header is stray.
+
+Events that a link closes without a section (outside its mask, or past their
+deadline without a header) are closed in queue order, one per cycle. A header is
+compared with the first expected event that is not closed this way, however many
+come before it. The check waits while the link is still closing such events, and the
+words that arrive meanwhile are held and belong to the section if the header
+matches. The wait is given up, and the header is stray with every word after it,
+when any of these comes first:
+
+* a HEADER;
+* a fifth payload word to be stored, or an eighth word other than IDLE before the
+  END pair;
+* no expected event is left.
+
+Eight slots leave at most six events in front of the header's own event when it
+follows a section of the link. The check then waits for at most five cycles and
+holds at most four words, so a section is never lost this way.
 
 A HEADER always ends whatever the link is doing. An open section closes with flag
-NO_END, and a section that is being consumed (after a cap, a reject or a stray
-header) is abandoned. The HEADER is then processed as above. A HEADER whose two
-header words are interrupted by a control word other than IDLE is abandoned and
+NO_END, also when it is being consumed after the cap or a reject. A stray header
+being consumed is abandoned. The HEADER is then processed as above. A HEADER whose
+two header words are interrupted by a control word other than IDLE is abandoned and
 counted as a stray word, and the interrupting word is processed.
+
+Stray words
+~~~~~~~~~~~
+
+Every word other than IDLE that a link discards outside a recognised section counts
+once as a stray word (``LINK_ERR[n][6]``). These are:
+
+* a stray header (its HEADER word counts once) and the words after it up to its END
+  pair or the next HEADER;
+* a HEADER whose header words are interrupted (see below);
+* words between sections, and words after a deadline has closed the section, up to
+  the next HEADER;
+* every word during a link reset, and after it up to the next HEADER.
+
+Words consumed inside a recognised section (after the cap, after a reject, or
+between the END words) are not stray. A header found stray by a waiting check is
+counted together with the words it held, at one count a cycle, so these counts can
+reach ``LINK_ERR`` up to sixteen cycles late.
 
 Payload and end
 ~~~~~~~~~~~~~~~
@@ -213,9 +253,15 @@ Timeout
 Every event gets a link deadline when it is L1-accepted: the L1A time plus
 ``LINK_TIMEOUT`` bunches. Once the deadline of its expected event has passed, a link
 closes the section with what it has stored, with flag TIMEOUT (or MISSING if no
-header of that event came), and discards words up to the next HEADER. A dead link
-therefore closes its overdue events back to back and holds no event for longer than
-one timeout after its L1A.
+header of that event came), and discards words up to the next HEADER as stray words.
+A dead link therefore closes its overdue events back to back and holds no event for
+longer than one timeout after its L1A.
+
+A data word in the cycle in which the link sees the deadline is not stored. The
+section closes with TIMEOUT, and the word is discarded and counted as a stray word.
+A HEADER or the second END in that cycle wins over the deadline instead (see Header
+check). A HEADER whose header words have started when the deadline passes belongs to
+a later event, so it is kept and checked as usual.
 
 Reject
 ~~~~~~
@@ -224,7 +270,7 @@ If the expected event is L2-rejected (or its L2 times out) while its section is 
 the link stops storing, consumes words up to the END pair and closes the section
 with what it stored before the reject. A rejected event's header is still
 recognised, so its data never counts as stray. If the reject is known before the
-header arrives, nothing is stored and the section closes with length 0 on its END
+header is checked, nothing is stored and the section closes with length 0 on its END
 pair.
 
 Disabled link
@@ -232,6 +278,18 @@ Disabled link
 
 The link mask of an event is ``LINK_EN`` at its L0. A link outside the mask closes
 that event at once with no section, and its header for that event, if any, is stray.
+
+Section closes
+~~~~~~~~~~~~~~
+
+Every event a link takes off its queue gets exactly one close, with or without a
+section, and a link passes its closes to the descriptor store in queue order. A close
+with data waits for the last line and chain write of its section, and every close
+waits for the descriptor store, while the link goes on taking words. A link holds a
+close without data for each of the eight slots, so twelve links closing empty
+sections or events outside their masks back to back never lose a close and never
+stall. At most four closes with data of one link wait at once. The design notes give
+the bound, and an assertion checks that no close is dropped.
 
 Section CRC and flags
 ~~~~~~~~~~~~~~~~~~~~~
@@ -281,7 +339,10 @@ Messages
 ~~~~~~~~
 
 At most one message is taken per cycle, in a cycle where ``trig_valid`` is high.
-There is no backpressure.
+There is no backpressure. A message is taken when ``CTRL.RUN_EN`` is set and the
+free-list fill is done in the cycle in which it is presented. It is registered at the
+port and acted on in the next cycle, so every rule below that names the cycle of a
+message means the cycle in which it is presented.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +381,11 @@ Windows and timeouts are counted in bunches from the L0:
 * an L2 decision is expected from ``L2_WINDOW.MIN`` to ``L2_WINDOW.MAX`` bunches, and
   an event without one after ``L2_TIMEOUT`` bunches has timed out.
 
+The *age* of an event in a cycle is the number of cycles with ``bc_strobe`` high
+from the cycle in which its L0 was presented up to, but not including, that cycle.
+A decision is judged with the age of its event in the cycle in which the decision
+is presented.
+
 A decision is compared with every event pending at its level, and the oldest match
 is taken. If it is not the oldest pending event, every older pending event at that
 level times out at once and is reported, and the decision is applied to its own
@@ -333,8 +399,11 @@ discarded at its L2 timeout without a fragment.
 Violations
 ~~~~~~~~~~
 
-Every violation is counted per code in ``VIOL_COUNT``, raises ``IRQ_STATUS.VIOLATION``
-and, if its bit is set in ``HALT_MASK``, halts the run.
+Every message taken makes one entry in the trigger log, with its violation code or
+code 0 if it has none, and every timeout makes one entry of its own. Every entry
+with a code other than 0 is a violation. It is counted per code in ``VIOL_COUNT``,
+raises ``IRQ_STATUS.VIOLATION`` and, if its bit is set in ``HALT_MASK``, halts the
+run.
 
 .. list-table::
    :header-rows: 1
@@ -381,11 +450,12 @@ and, if its bit is set in ``HALT_MASK``, halts the run.
      - message dropped
    * - 10
      - EVT_SEQUENCE
-     - L0 event counter not the previous L0's plus one (modulo 2^24)
+     - L0 event counter not the previous L0's plus one (modulo 2^24), see below
      - L0 taken, trigger status bit 2
    * - 11
      - L0_BUSY
-     - L0 while ``busy`` has been high for more than ``REACTION_TIME`` bunches
+     - L0 while ``busy`` has been high for more than ``REACTION_TIME`` bunches, judged
+       as in Reserves and busy
      - L0 taken if resources allow, trigger status bit 3
    * - 12
      - L0_NO_RES
@@ -396,23 +466,48 @@ and, if its bit is set in ``HALT_MASK``, halts the run.
      - kind 5 to 7
      - dropped
 
-A message gets at most one report. An L0 is reported as the first that applies of
-L0_NO_RES, L0_BUSY and EVT_SEQUENCE, and a taken L0 still carries both of its trigger
-status bits. BAD_TYPE is checked before CLUSTER. A timeout is reported with kind 0
-and the counters of the event that timed out, in a later cycle with no other report.
+A message gets one code. An L0 gets the first that applies of L0_NO_RES, L0_BUSY
+and EVT_SEQUENCE, and a taken L0 still carries both of its trigger status bits.
+BAD_TYPE is checked before CLUSTER. The previous L0 of the EVT_SEQUENCE check is the
+last L0 that passed the BAD_TYPE and CLUSTER checks, whether it was taken or refused.
+An L0 dropped for its cluster does not change it. The first L0 after reset, after a
+run clear or after ``RUN_EN`` rises is never an EVT_SEQUENCE violation.
 
 A decision is matched by its event counter, and its bunch and orbit counters are
 compared with the matched event only. A MISMATCH changes nothing, and older events
 do not time out because of it. An event times out in the first cycle in which its age
-in bunches reaches the timeout, and a decision that arrives in that cycle finds it
+in bunches reaches the timeout, and a decision presented in that cycle finds it
 timed out (an L1 decision is then an ORPHAN, an L2 decision a DUPLICATE). Windows
-include both limits. The link deadline is seen by the links from the cycle after the
-age since L1A reaches ``LINK_TIMEOUT``.
+include both limits. The link deadline is seen by the links from the second cycle
+after the cycle in which the age since the L1A (counted from the cycle in which the
+L1A was presented) reaches ``LINK_TIMEOUT``.
 
 An L0 that is refused or dropped has no event. Its later decisions are orphans and
-its link data is stray. The first L0 after reset or after ``RUN_EN`` rises is never
-an EVT_SEQUENCE violation. A halt holds ``busy`` with cause *halt* until software
+its link data is stray. A halt holds ``busy`` with cause *halt* until software
 writes ``CMD.HALT_CLEAR``. Trigger messages are still processed during a halt.
+
+Log entries
+~~~~~~~~~~~
+
+The entry of a message presented in cycle *n* is made in cycle *n+1*, so there is at
+most one entry a cycle. A timeout found in cycle *n* (its age reaches the timeout,
+or a decision presented in cycle *n* times it out as an older event) waits from
+cycle *n+2* and is entered in the first cycle from then on that has no message
+entry, that is, a cycle after one in which no message was presented. Timeouts that
+wait together are entered one a cycle in an order that is free. The slot of an
+event whose timeout waits is not free until the entry is made.
+
+A message entry carries the code, kind, event counter and bunch counter of the
+message. A timeout entry carries code 3 (L1_TIMEOUT) or 4 (L2_TIMEOUT), kind 0 and
+the event and bunch counters of the event that timed out. The row layout is given
+under Trigger-message log.
+
+The time stamp is the number of cycles before the cycle of the entry in which
+``CTRL.RUN_EN`` was set, counted from the end of the last reset or run clear and
+taken modulo 2^21. ``CMD.COUNTER_CLEAR`` does not clear it. The full message of an
+entry (orbit counter, class mask and cluster) goes with it to the first-violation
+registers, and for a timeout entry these fields are zero. An entry whose code is set
+in ``HALT_MASK`` sets ``STATUS.HALTED`` and busy cause *halt* from the next cycle.
 
 Reserves and busy
 -----------------
@@ -428,8 +523,11 @@ count a page that is still owed to a link as available, and the reserve could go
 negative. When a section closes, its unused claim is returned. When an event ends at
 L1 (reject or timeout), its whole claim is returned.
 
-An L0 is taken when a slot is free and the available pages cover its claim.
-``busy`` is the OR of these causes, each visible in ``STATUS.BUSY_CAUSES``:
+An L0 is taken when a slot is free and the available pages cover its claim. Its
+link mask and claim are those of ``LINK_EN`` in the cycle in which the L0 is
+presented. A slot is free once its event has ended and its timeout, if it had one,
+has been entered in the log. ``busy`` is the OR of these causes, each visible in
+``STATUS.BUSY_CAUSES``:
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +540,7 @@ An L0 is taken when a slot is free and the available pages cover its claim.
      - free slots fewer than ``1 + RESERVE.SLOT``
    * - 1
      - page
-     - available pages fewer than the claim of the present ``LINK_EN`` plus ``RESERVE.PAGE``
+     - available pages fewer than the claim of ``LINK_EN`` plus ``RESERVE.PAGE``
    * - 2
      - halt
      - a violation in ``HALT_MASK`` occurred and no halt clear followed
@@ -453,11 +551,37 @@ An L0 is taken when a slot is free and the available pages cover its claim.
      - recovery
      - a builder reset or link reset is in progress
 
-``busy`` is computed from the counts as they will be after this cycle's L0, section
-closes, page frees and acknowledges, and is registered, so it is high in the cycle
-after the L0 that crosses a threshold. The reserves cover the L0s that the central
-trigger can still send after ``busy`` rises. An L0 beyond the reserves is refused, so
-no count goes negative.
+The *counts after cycle n* are the free slots and available pages with every L0,
+L1 decision and timeout acted on, and every section close, page free and slot
+acknowledge made, up to the end of cycle *n*. The one exception is the claim of an
+event that ends at L1 in cycle *n* (an L1R acted on, or an L1 timeout), which is
+returned only after cycle *n+1*, while its slot is free after cycle *n*. An L0
+presented in cycle *n* is acted on in cycle *n+1* and is taken or refused against
+the counts after cycle *n*.
+``busy`` in cycle *n+2* is computed from the counts after cycle *n*, less the slot
+and claim of that L0 if it is taken, and from the causes halt, forced and recovery
+as they are in cycle *n+1*. The page cause uses the claim of ``LINK_EN`` in cycle
+*n*. So when an L0 brings a count to its threshold, ``busy`` is high from the second
+cycle after the L0 is presented, which is the next bunch crossing. A slot or pages
+returned in cycle *n* can lower ``busy`` from cycle *n+2*. An L0 beyond the reserves
+is refused, so no count goes negative.
+
+Each L0 is judged against ``busy`` as it was in the cycle in which the L0 is
+presented. It counts in ``L0_WHILE_BUSY`` if ``busy`` was high in that cycle. The
+*busy age* of that cycle is the number of cycles with ``bc_strobe`` high from the
+cycle in which ``busy`` rose up to, but not including, the cycle of the L0, and the
+L0 is an L0_BUSY violation if the busy age is more than ``REACTION_TIME``. For
+example, with ``REACTION_TIME`` at 0, an L0 in the cycle in which ``busy`` rises is
+absorbed, and the next L0 one bunch later is a violation.
+
+The reserves cover the L0s that the central trigger can still send after ``busy``
+rises. With L0s at least one bunch apart, an L0 that is not an L0_BUSY violation is
+one of at most ``REACTION_TIME + 1`` L0s after the one that raised ``busy``. A reserve
+of *k* slots (``RESERVE.SLOT = k``) and *k* event claims (``RESERVE.PAGE`` at least *k*
+times the claim of ``LINK_EN``) takes *k* such L0s, so it covers a reaction time of
+*k - 1* bunches. The default reserve of one slot and one claim covers
+``REACTION_TIME`` 0. With a longer reaction time and a smaller reserve, the L0s past
+the reserve are refused with L0_NO_RES, which is reported ahead of L0_BUSY.
 
 Event memory
 ------------
@@ -465,12 +589,26 @@ Event memory
 Event memory has 512 pages of 256 bytes (128 words). A section fills pages from line
 0, four words per 64-bit line, and uses ``ceil(len / 128)`` pages. A section of
 length 0 uses no page. Page ``p``, line ``l`` is stored in bank ``(p + l) mod 8`` at
-row ``4p + l/8``, so consecutive lines go to consecutive banks. The allocation order
-of pages is not visible at the ports and is free.
+row ``4p + l/8``, so consecutive lines go to consecutive banks.
 
 Every page is owned by exactly one of: the free list, the allocator's prefetch queue,
 a link's two spare pages, an open or stored section, or the builder. Pages return to
 the free list when the builder has read them or walked a discarded section.
+``PAGES.FREE`` counts the pages in the free list and the prefetch queue.
+
+After reset the allocator writes all 512 pages into the free list and gives every
+link its two spare pages, whatever ``LINK_EN`` says. The spares are not counted as
+free, so ``PAGES.FREE`` reads 488 at idle once ``STATUS.FILL_DONE`` is set. A run
+clear is a reset of the core units, so the allocator drops its prefetch queue, the
+spares and every chain, and fills the free list again exactly as after ``rst_n``.
+
+The allocator grants at most one page a cycle. The *residue* of page ``p`` is
+``p mod 8``, the bank of its line 0, and each residue has 64 pages. Grants rotate over
+the residues of the free pages, so sections that start together do not start in one
+bank. The rule a testbench can check is this one: if every residue has at least six
+free pages from the fourth grant before a run of eight consecutive grants until the
+last grant of that run, the eight granted pages have eight different residues. Which
+link gets which page, and the order of grants outside that rule, is free.
 
 Fragment format
 ---------------
@@ -538,17 +676,67 @@ word already presented, continues to its last word.
 Fragments leave in L1A order, one for every L2-accepted event, and nothing for a
 rejected one.
 
+Cut fragments
+~~~~~~~~~~~~~
+
+A builder reset or a run clear can cut the fragment that is being read out. The
+words of that fragment already queued for the stream are still sent in order, and
+they are followed by an abort trailer in place of the rest of the fragment:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - T0
+     - ``{8'h5A, 7'h0, 1'b1, word count[15:0]}``, counting every word sent of the
+       fragment, the three trailer words included
+   * - T1
+     - zero (the CRC checks of a cut fragment are not reported)
+   * - T2
+     - fragment CRC over every word sent, from H0 to T1
+
+A cut fragment is therefore a prefix of the fragment that its event would have had,
+of at least one word, followed by the abort trailer. How long the prefix is cannot
+be seen at the ports and is free. The event is not sent again. The abort trailer
+obeys ``rdo_ready`` and ``pause`` like any other word, and nothing waits for it
+inside the block. If no fragment is being read out, nothing is cut.
+
+Run clear
+~~~~~~~~~
+
+The readout stream is not reset by a run clear. The DAQ sees the following:
+
+* A fragment that has started on the stream continues with its queued words and
+  the abort trailer, at the pace of ``rdo_ready``.
+* A fragment that is queued but has not started, because ``pause`` acts, is held
+  with its abort trailer and is sent whole, as a cut fragment, once ``pause`` lets
+  it start.
+* A fragment whose trailer was queued before the run clear is sent unchanged.
+* No word of an event that had not started its readout is sent. Every such event
+  is dropped with the rest of the events in flight.
+
+After the abort trailer the stream is idle until an event of the new run is read
+out. While the DAQ holds the stream, the run clear goes ahead and ends without
+waiting for it.
+
 Builder reset
 -------------
 
-Writing ``CMD.BUILDER_RESET`` resets the builder and the readout interface without
-stopping the run. ``STATUS.BUILDER_RESET_ACTIVE`` and busy cause *recovery* are high
-until it is done. A discard in progress runs to its end first. If a fragment has
-started on the stream, it is closed after the words already queued by a trailer with
-the abort bit set, whose word count and fragment CRC cover the words actually sent,
-and the rest of that event's pages are returned. The event is not sent again. Events
-not yet started stay queued and are sent after the reset. At most one readout is in
-progress at any time, so a builder reset touches at most one event.
+Writing ``CMD.BUILDER_RESET`` restarts the builder without stopping the run.
+``STATUS.BUILDER_RESET_ACTIVE`` and busy cause *recovery* are high until it is done.
+A discard in progress runs to its end first. The readout in progress, if any, is cut
+as described under Cut fragments, and the rest of its pages are returned. Events
+whose readout has not started stay queued and are sent whole after the reset. At
+most one readout is in progress at any time, so a builder reset cuts at most one
+fragment, and every other accepted event is sent whole and in order.
+
+The reset never waits for the DAQ. ``STATUS.BUILDER_RESET_ACTIVE`` falls at most
+``200 + 20 P`` cycles after it rises, whatever ``rdo_ready`` and ``pause`` do, where
+``P`` is the number of pages of the event whose fragment is cut and of the event
+being discarded (``ceil(len / 128)`` for each of their sections). ``P`` is at most
+384, so a builder reset takes at most 7,880 cycles. The abort trailer can still be
+waiting on the stream when the reset is done.
 
 Link reset
 ----------
@@ -558,14 +746,613 @@ others. The link discards its input, writes out the lines it holds, closes an op
 section with flag RESET and starts over at its next expected header. Its bit in
 ``STATUS.LINK_RESET_ACTIVE`` and busy cause *recovery* are high until it is done.
 
+The reset acts on the link word presented in the access phase A of the write and on
+every later one. From that word until ``STATUS.LINK_RESET_ACTIVE`` falls, every word
+is discarded and every word other than IDLE counts as a stray word. A header in
+progress is dropped without a count of its own, while a header whose check waits
+counts as a stray header with the words after it. After the reset the link discards
+words up to its next HEADER, also as stray words.
+
+Recovery
+--------
+
+Link reset, builder reset, run clear and halt clear are recovery requests. They are
+written to ``LINK_RESET`` and ``CMD`` and run one at a time in the recovery
+controller. ``STATUS.RECOVERY_BUSY`` is high from the cycle after the access phase
+of the write that carries a request until that request is done.
+
+A write to ``CMD`` or ``LINK_RESET`` is refused with ``PSLVERR``, and none of its bits
+has any effect, when
+
+* it carries a request while ``STATUS.RECOVERY_BUSY`` is set, or
+* it sets more than one of ``CMD.HALT_CLEAR``, ``CMD.BUILDER_RESET`` and
+  ``CMD.RUN_CLEAR``.
+
+A write without a request (``COUNTER_CLEAR`` or ``SNAPSHOT`` alone, or zero) is never
+refused for these reasons. The bits set in one ``LINK_RESET`` write are a single
+request: those links are reset together and the request is done when the last of
+them is done.
+
+In the table below, A is the access phase of the accepted write. A request is done
+in cycle D. From D + 1, ``STATUS.RECOVERY_BUSY`` is low and the done bit of
+``IRQ_STATUS`` is set, so software that reads ``RECOVERY_BUSY`` low also finds the
+bit set. For a link reset, a builder reset and a run clear, the recovery controller
+raises busy cause *recovery* from A + 1 to D, and the cause reaches ``busy`` and
+``STATUS.BUSY_CAUSES`` through the busy register like every other cause.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - action from A + 1
+     - D
+     - done bit
+   * - ``LINK_RESET``
+     - the links of the mask start their reset, and their bits of
+       ``STATUS.LINK_RESET_ACTIVE`` are high from A + 2
+     - the first cycle in which no bit of ``STATUS.LINK_RESET_ACTIVE`` is high
+     - ``LINK_RESET_DONE``
+   * - ``CMD.BUILDER_RESET``
+     - the builder reset starts, ``STATUS.BUILDER_RESET_ACTIVE`` is high from A + 2
+     - the first cycle in which ``STATUS.BUILDER_RESET_ACTIVE`` is low
+     - ``BUILDER_RESET_DONE``
+   * - ``CMD.RUN_CLEAR``
+     - see below, ``STATUS.RUN_CLEAR_ACTIVE`` is high from A + 1 to D
+     - the first cycle in which ``STATUS.FILL_DONE`` is high again
+     - ``RUN_CLEAR_DONE``
+   * - ``CMD.HALT_CLEAR``
+     - the halt is cleared as described under Violations
+     - A + 1
+     - none
+
+Run clear steps
+~~~~~~~~~~~~~~~
+
+A run clear starts the run over without a reset of the configuration, in the manner
+of the clear for run-over-error in the thesis Multi-Event Buffering and Local Event
+Building for the ALICE TRD, 5.7.3. Every unit that holds events is reinitialized,
+while the register file, the readout interface and the trigger log keep running.
+The steps are:
+
+#. A + 2: the fragment being read out, if any, is cut as described under Cut
+   fragments, and the readout stream behaves as described there under Run clear.
+   The run clear does not wait for the abort trailer.
+#. A + 3 to A + 5: the link receivers, pattern injector, page allocator, memory
+   arbiter, descriptor store, trigger receiver, control path and builder are held in
+   reset. Every event in flight is dropped with its pages, sections and queued lines,
+   and a halt is cleared.
+#. A + 6: these units leave reset and the free list is filled and the spares are
+   taken as after reset. ``STATUS.FILL_DONE`` is low until the fill is done.
+#. D, the first cycle in which ``STATUS.FILL_DONE`` is high again: every counter is
+   cleared as by ``CMD.COUNTER_CLEAR``, so from D + 1 every counter reads zero, and
+   then counts again.
+
+The run clear therefore takes the free-list fill time plus six cycles, whatever the
+readout stream does. Trigger messages and link words presented from A + 2 until the
+fill is done are ignored. A message presented in A + 1 may be taken or ignored, and
+an event that it starts is dropped with the others. The first L0 after a run clear
+is never an EVT_SEQUENCE violation. ``busy`` is high from A + 2 and stays high at
+least until D + 1.
+
+Configuration registers, ``IRQ_STATUS`` and ``IRQ_ENABLE``, the entries of the
+trigger log, the snapshot registers and the pattern RAMs are kept. A pattern
+window access is held (``PREADY`` low) while ``STATUS.RUN_CLEAR_ACTIVE`` is set and
+is served after the run clear.
+
+FSM snapshots
+-------------
+
+Every control FSM of the block drives a 4-bit state (a slot of the control path 3
+bits). The register file captures all of them together, in one cycle, into the 144
+bits of ``SNAPSHOT[0]`` to ``SNAPSHOT[4]``. ``SNAPSHOT[k]`` holds snapshot bits
+``32k+31`` to ``32k``, and bits 159 to 144 read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - snapshot bits
+     - FSM
+   * - link n (n = 0 to 11)
+     - ``4n+3 : 4n``
+     - link receiver n
+   * - inject n (n = 0 to 11)
+     - ``48+4n+3 : 48+4n``
+     - pattern injector lane n
+   * - slot s (s = 0 to 7)
+     - ``96+3s+2 : 96+3s``
+     - slot s of the control path
+   * - fetch
+     - ``123 : 120``
+     - builder event fetch
+   * - lines
+     - ``127 : 124``
+     - builder line fetch
+   * - pack
+     - ``131 : 128``
+     - builder packer
+   * - rdo
+     - ``135 : 132``
+     - readout interface
+   * - recovery
+     - ``139 : 136``
+     - recovery controller
+   * - alloc
+     - ``143 : 140``
+     - page allocator
+
+A snapshot is taken in two cases:
+
+* A write of ``CMD.SNAPSHOT`` captures the states of its access phase cycle. It is
+  ignored, without an error, while ``SNAP_STATUS.FROZEN`` is set.
+* In the first cycle in which ``STATUS.HALTED`` is high, the states of that cycle are
+  captured and ``SNAP_STATUS.FROZEN`` is set from the next cycle. ``FROZEN`` clears in
+  the cycle after ``STATUS.HALTED`` falls, after a halt clear or a run clear.
+
+``SNAP_STATUS.VALID`` is set from the cycle after the first capture. Only ``rst_n``
+clears the snapshot registers and ``VALID``. The encodings of the states follow.
+
+.. list-table:: Link receiver
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - OUT
+     - between sections, waiting for a HEADER, or discarding stray words
+   * - 1
+     - HEADER1
+     - HEADER taken, waiting for event counter bits 15:0
+   * - 2
+     - HEADER2
+     - waiting for the bunch word
+   * - 3
+     - BODY
+     - section open, taking payload (also while consuming after the cap or a reject)
+   * - 4
+     - END2
+     - section open, first END taken
+   * - 6
+     - RESET
+     - link reset, writing out lines and closes
+   * - 11
+     - CHECK_BODY
+     - header check waiting, payload words held
+   * - 12
+     - CHECK_END2
+     - header check waiting, first END taken
+   * - 13
+     - CHECK_OWED
+     - header check waiting, END pair taken
+
+.. list-table:: Recovery controller
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - IDLE
+     - no request running (a halt clear is done without leaving IDLE)
+   * - 1
+     - LINK_RESET
+     - waiting for the links of the request to leave reset
+   * - 2
+     - BUILDER_RESET
+     - waiting for the builder reset to finish
+   * - 3
+     - RUN_CLEAR
+     - readout aborted, holding the core units in reset
+   * - 4
+     - RUN_RELEASE
+     - waiting for the core units to leave reset
+   * - 5
+     - RUN_FILL
+     - waiting for the free-list fill
+
+.. list-table:: Control path slot
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - FREE
+     - no event, or an ended event whose timeout entry still waits
+   * - 1
+     - WAIT_L1
+     - L0 taken, waiting for the L1 decision
+   * - 2
+     - ACQUIRE
+     - L1-accepted, in the event queue, links collecting its sections
+   * - 3
+     - STORED
+     - every link closed its section, waiting for its turn and its L2 decision
+   * - 4
+     - READOUT
+     - readout command taken by the builder, waiting for the acknowledge
+   * - 5
+     - DISCARD
+     - discard command taken by the builder, waiting for the acknowledge
+
+.. list-table:: Pattern injector lane
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - OUT
+     - between sections, ``link_in`` is passed through unless ``SELF_TEST`` is set
+   * - 1
+     - HEADER
+     - sending the HEADER word
+   * - 2
+     - EVENT
+     - sending event counter bits 15:0
+   * - 3
+     - BUNCH
+     - sending the bunch word
+   * - 4
+     - PAYLOAD
+     - sending a payload word, or an IDLE word while the pattern RAM is taken
+   * - 5
+     - GAP
+     - sending the IDLE words that follow a payload word
+   * - 6
+     - END1
+     - sending the first END word
+   * - 7
+     - END2
+     - sending the second END word
+
+.. list-table:: Builder event fetch
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - IDLE
+     - waiting for a command, or holding the prepared readout until it starts
+   * - 1
+     - PREFETCH
+     - asking for the trigger record of the next readout
+   * - 2
+     - PREFETCH_WAIT
+     - waiting for the trigger record
+   * - 3
+     - LOAD
+     - reading the section descriptors of the readout that started
+   * - 4
+     - WALK_READ
+     - discard, asking for the descriptors of the next three links
+   * - 5
+     - WALK_WAIT
+     - discard, waiting for those descriptors
+   * - 6
+     - WALK
+     - discard, returning the pages of those links
+   * - 7
+     - WALK_ACK
+     - discard, waiting to acknowledge
+
+The line fetch, packer and readout interface fields carry a state in bits 1:0 or 2:0
+and flags in the bits above it.
+
+.. list-table:: Builder line fetch
+   :header-rows: 1
+
+   * - bits
+     - value
+     - meaning
+   * - 1:0
+     - 0 IDLE
+     - no readout
+   * - 1:0
+     - 1 SELECT
+     - between two links of the readout
+   * - 1:0
+     - 2 READ
+     - reading the lines of a link
+   * - 1:0
+     - 3 FLUSH
+     - builder reset, returning the rest of a chain without reading it
+   * - 2
+     - 1
+     - a next-pointer read is outstanding
+   * - 3
+     - 1
+     - a page return waits at the allocator
+
+.. list-table:: Builder packer
+   :header-rows: 1
+
+   * - bits
+     - value
+     - meaning
+   * - 2:0
+     - 0 IDLE
+     - between fragments
+   * - 2:0
+     - 1 HEADER
+     - header words
+   * - 2:0
+     - 2 SECTION
+     - payload and END words of a link
+   * - 2:0
+     - 3 CRC
+     - section CRC words
+   * - 2:0
+     - 4 EOF
+     - handing the end of the fragment to the readout interface
+   * - 3
+     - 1
+     - the acknowledge waits for the line fetch to return the last pages
+
+.. list-table:: Readout interface
+   :header-rows: 1
+
+   * - bits
+     - value
+     - meaning
+   * - 2:0
+     - 0 IDLE
+     - between fragments
+   * - 2:0
+     - 1 OPEN
+     - passing the words of a fragment
+   * - 2:0
+     - 2 ABORT
+     - T0 of an abort trailer is next to be queued
+   * - 2:0
+     - 3 MASK
+     - T1 is next to be queued
+   * - 2:0
+     - 4 CRC
+     - T2 is next to be queued
+   * - 3
+     - 1
+     - a first word is held at the head of the stream by ``pause``
+
+.. list-table:: Page allocator
+   :header-rows: 1
+
+   * - state
+     - name
+     - meaning
+   * - 0
+     - FILL
+     - writing every page into the free list after ``rst_n`` or a run clear
+   * - 1
+     - SPARES
+     - free list written, initial spare pages still being granted
+   * - 2
+     - READY
+     - fill done (``STATUS.FILL_DONE``)
+
+Pattern injector
+----------------
+
+Every link has a pattern injector lane in front of its receiver, with its own pattern
+RAM of 256 words of 16 bits. While ``INJ_CTRL[n].SELF_TEST`` is clear, the lane
+passes ``link_in[n]`` to the receiver unchanged and in the same cycle, because the
+receiver registers its input. While it is set, the lane ignores ``link_in[n]`` and
+plays the front end of link n from the pattern RAM, in the manner of the pattern
+injection of The Level 0 Trigger Decision Unit for the LHCb experiment, III. The
+played words take the same path as link data, through the receiver, event memory
+and builder, and end up in the fragments.
+
+.. list-table:: INJ_CTRL[n]
+   :header-rows: 1
+
+   * - bits
+     - name
+     - meaning
+   * - 0
+     - SELF_TEST
+     - play the front end of link n
+   * - 1
+     - DROP_END
+     - leave out the END pair
+   * - 2
+     - BAD_HEADER
+     - send a header that never matches
+   * - 3
+     - CODE_ERR
+     - set ``code_err`` on the first payload word
+   * - 7:4
+     - IDLE
+     - IDLE words sent after every payload word
+   * - 19:8
+     - LENGTH
+     - payload words of a section
+
+Played sections
+~~~~~~~~~~~~~~~
+
+The lane plays one section for every event that the link is expected to send. It
+starts a section when the link's expected event has the link in its mask, its link
+deadline has not passed and the lane has not yet played it. An event that is already
+L2-rejected is still played, as a front end would send it, and the receiver consumes
+it as described under Reject. The lane plays one event at a time and starts the next
+one only after the receiver has closed the previous one and moved on to its next
+expected event. Between sections the lane drives ``valid`` low.
+
+The HEADER of an event that is already waiting is sent in the second cycle after the
+receiver has closed the event before it. After a section that closes on its END
+pair, this is the third cycle after the second END word, with two cycles without a
+word in between.
+
+A section is sent one word a cycle:
+
+#. the HEADER ``{4'h1, 4'h0, event counter[23:16]}``;
+#. event counter bits 15:0;
+#. ``{4'h0, e}``, with ``e`` the aligned bunch counter of the event (see Expected
+   event);
+#. LENGTH payload words, word k being ``PATTERN[n][k mod 256]``, each followed by
+   IDLE IDLE words (``16'h0000`` with ``ctrl`` set);
+#. two END words ``16'h2000``.
+
+The fields of ``INJ_CTRL[n]`` are sampled in the cycle in which the lane starts a
+section and hold for the whole section. Setting ``SELF_TEST`` replaces ``link_in[n]``
+at once, and a section in progress on the link input is cut off. Clearing it during
+a played section takes effect after the last word of the section. When ``SELF_TEST``
+is set, the lane plays the expected event of that time, even if the link input has
+already sent part of it.
+
+The faults change a section as follows. A LENGTH beyond ``LINK_CAP[n]`` is truncated
+by the receiver as usual.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - words sent
+     - result at the receiver
+   * - DROP_END
+     - no END word
+     - the section stays open and closes at the link deadline with flag TIMEOUT
+   * - BAD_HEADER
+     - bits 11:8 of the HEADER and bits 15:12 of the bunch word set to ``4'hF``
+     - the header is stray, the section counts ``LENGTH + 3`` stray words
+       (``LENGTH + 1`` with DROP_END), and the event closes at the link deadline
+       with flag MISSING
+   * - CODE_ERR
+     - ``code_err`` on payload word 0
+     - flag CODE_ERR and one code-error word, if LENGTH is at least 1
+
+If the link deadline of the event passes while its section is sent, the lane still
+sends the rest of the section, and the receiver counts those words as stray. If this
+happens before the bunch word is sent, the bunch word gets bits 15:12 set, so the
+header cannot be taken for the next event.
+
+Pattern RAM
+~~~~~~~~~~~
+
+``PATTERN[n][i]`` reads and writes word i of the pattern RAM of link n in bits 15:0.
+Bits 31:16 read zero and are ignored on a write. The RAMs are neither cleared by
+reset nor by a run clear, and a word reads an undefined value until it is written.
+
+The injector takes a window access in the cycle in which the register file presents
+it and answers in the next cycle. It takes none while it is in reset and in the
+first cycle after it. The access takes the pattern RAM for that one cycle, whatever
+the lane is doing. A lane reads payload word k in the cycle before it sends it. If an
+access takes the RAM in that cycle, the lane sends one IDLE word in place of word k
+and word k follows. A played section therefore stays a valid
+section, with one more IDLE word for each access that met a payload read. A write to
+the pattern during a section changes the payload words read after it, so patterns
+should be written while ``SELF_TEST`` is clear.
+
+After a reset or a run clear every lane is between sections.
+
+Trigger-message log
+-------------------
+
+The trigger log is a ring of 256 rows of 64 bits, in the manner of the trigger trace
+of the thesis Multi-Event Buffering and Local Event Building for the ALICE TRD,
+6.3.2. The entries are made as described under Log entries, one for every trigger
+message that the block processes and one for every timeout report. The log keeps
+running through a run clear and is reset by ``rst_n`` only.
+
+.. list-table:: Log row
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - violation code, 0 if none
+   * - 6:4
+     - message kind, 0 for a timeout report
+   * - 30:7
+     - event counter
+   * - 42:31
+     - bunch counter
+   * - 63:43
+     - time stamp (see Log entries)
+
+Writing
+~~~~~~~
+
+Entries are written in the order they arrive, each at row ``WRITE_PTR``, which then
+advances modulo 256. ``WRAP_COUNT`` counts its wraps from 255 to 0, modulo 2^16, so
+``256 * WRAP_COUNT + WRITE_PTR`` is the number of entries written since reset. Both
+start at 0, and rows not yet written read an undefined value. ``CMD.COUNTER_CLEAR``
+and a run clear leave the rows, ``WRITE_PTR`` and ``WRAP_COUNT`` unchanged.
+
+The ring is a single-port RAM that is shared by the entry writes and the
+``LOG_ROW_LO`` reads. A read always gets the RAM, and entries wait in a write queue
+of two entries. In every cycle:
+
+* if no ``LOG_ROW_LO`` read takes the RAM, one entry is written, the oldest queued
+  one or else the one arriving in that cycle;
+* an arriving entry that is not written is queued, unless the RAM is read in that
+  cycle while two entries are queued, in which case it is dropped.
+
+With an entry in every cycle the queue does not drain, so every read after the
+second one drops one entry until the traffic pauses. Because the register file
+forwards at most one access every two cycles, a queued entry is written within four
+cycles.
+
+The log is frozen while the run is halted, from the cycle after the halt starts to
+the last cycle of the halt, so the entry whose violation halts the run is still
+written. An entry that arrives while the log is frozen is not written, and queued
+entries are still written. ``LOG_STATUS.FROZEN`` shows the freeze.
+
+``LOG_DROPS`` counts every entry that is not written, frozen out or dropped. An entry
+dropped because the queue is full also sets ``LOG_STATUS.OVERFLOW`` and
+``IRQ_STATUS.LOG_OVERFLOW``. Entries frozen out set neither.
+
+Reading
+~~~~~~~
+
+A read of ``LOG_ROW_LO[r]`` returns bits 31:0 of row r and latches bits 63:32 of the
+same row, which every ``LOG_ROW_HI`` read then returns, whatever its r. A row read low
+word first is therefore never torn by a write. The read sees every entry written
+before its cycle. ``LOG_ROW_HI`` reads zero before the first ``LOG_ROW_LO`` read.
+
+The log takes a window access in the cycle in which the register file presents it
+and answers in the next cycle, also while entries arrive in every cycle.
+
+First violation
+~~~~~~~~~~~~~~~
+
+The first entry with a non-zero code is kept whole in registers, whether or not it
+reaches the ring, together with the orbit counter, class mask and cluster of its
+message. For a timeout report these three read zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - contents
+   * - ``FV_INFO``
+     - [3:0] code, [6:4] kind, [11:8] cluster, [31] VALID (a violation is kept)
+   * - ``FV_EVT``, ``FV_BC``, ``FV_ORBIT``
+     - [23:0] event counter, [11:0] bunch counter, orbit counter
+   * - ``FV_CLASS[0]`` to ``FV_CLASS[3]``
+     - class mask bits 31:0, 63:32, 95:64, and 99:96 in [3:0]
+   * - ``FV_STAMP``
+     - [20:0] time stamp
+
+A later violation is kept only after a clear. ``CMD.COUNTER_CLEAR`` and the counter
+clear at the end of a run clear empty the first-violation registers and clear
+``LOG_DROPS`` and ``LOG_STATUS.OVERFLOW``. An entry in the cycle of the clear is
+not counted in ``LOG_DROPS``, does not set ``OVERFLOW`` and is not kept as first
+violation. If it is dropped with the queue full, it still raises
+``IRQ_STATUS.LOG_OVERFLOW``.
+
 Registers
 ---------
 
 All registers are 32 bits wide at byte addresses on the APB port. ``PREADY`` is high
-in the access phase of every transfer (no wait states) once the block is out of reset.
+in the access phase of every transfer (no wait states) once the block is out of reset,
+except in the two RAM windows below.
 ``PSLVERR`` is set, and a write has no effect, for an address that is not listed, a
-write with ``PSTRB`` other than ``4'b1111``, a write to a read-only register, and a
-write to a locked register while it is locked. ``PPROT`` is ignored. Reads of unused
+write with ``PSTRB`` other than ``4'b1111``, a write to a read-only register, a
+write to a locked register while it is locked, and a refused recovery request (see
+Recovery). ``PPROT`` is ignored. Reads of unused
 bits return zero.
 
 *Locked* registers can be written only while ``CTRL.RUN_EN`` is clear and
@@ -599,7 +1386,8 @@ claims of events in flight were computed from them.
      - CMD
      - WO
      - 0
-     - [0] HALT_CLEAR, [1] BUILDER_RESET, [2] COUNTER_CLEAR (write 1 to act)
+     - [0] HALT_CLEAR, [1] BUILDER_RESET, [2] COUNTER_CLEAR, [3] RUN_CLEAR,
+       [4] SNAPSHOT (write 1 to act)
    * - 0x010
      - LINK_RESET
      - WO
@@ -660,7 +1448,8 @@ claims of events in flight were computed from them.
      - RO
      - 0
      - [0] FILL_DONE, [1] RUN_IDLE, [2] HALTED, [3] BUSY, [8:4] BUSY_CAUSES,
-       [9] BUILDER_IDLE, [10] BUILDER_RESET_ACTIVE, [27:16] LINK_RESET_ACTIVE
+       [9] BUILDER_IDLE, [10] BUILDER_RESET_ACTIVE, [11] RUN_CLEAR_ACTIVE,
+       [12] RECOVERY_BUSY, [27:16] LINK_RESET_ACTIVE
    * - 0x044
      - SLOTS
      - RO
@@ -676,7 +1465,7 @@ claims of events in flight were computed from them.
      - W1C
      - 0
      - [0] VIOLATION, [1] LINK_ERROR, [2] HALT, [3] BUILDER_RESET_DONE,
-       [4] LINK_RESET_DONE
+       [4] LINK_RESET_DONE, [5] RUN_CLEAR_DONE, [6] LOG_OVERFLOW
    * - 0x050
      - IRQ_ENABLE
      - RW
@@ -732,11 +1521,21 @@ claims of events in flight were computed from them.
      - RO
      - 0
      - events discarded
+   * - 0x0A0 + 4k
+     - SNAPSHOT[k]
+     - RO
+     - 0
+     - snapshot bits ``32k+31 : 32k``, k = 0 to 4, see FSM snapshots
+   * - 0x0B4
+     - SNAP_STATUS
+     - RO
+     - 0
+     - [0] VALID (a snapshot was captured), [1] FROZEN (by a halt)
    * - 0x100 + 4c
      - VIOL_COUNT[c]
      - RO
      - 0
-     - violations of code c (0 to 15), 16 bits, saturating
+     - violations of code c (0 to 15), 16 bits, saturating; codes 0, 14 and 15 read zero
    * - 0x200 + 4n
      - LINK_CAP[n]
      - locked
@@ -747,23 +1546,87 @@ claims of events in flight were computed from them.
      - locked
      - 0
      - [11:0] bunch offset of link n
+   * - 0x280 + 4n
+     - INJ_CTRL[n]
+     - RW
+     - 0
+     - pattern injector of link n: [0] SELF_TEST, [1] DROP_END, [2] BAD_HEADER,
+       [3] CODE_ERR, [7:4] IDLE, [19:8] LENGTH
    * - 0x300 + 32n + 4k
      - LINK_ERR[n][k]
      - RO
      - 0
      - link n counter k, 16 bits, saturating: 0 sections, 1 truncated, 2 timeout,
        3 missing, 4 no END, 5 header bunch mismatch, 6 stray words, 7 code-error words
+   * - 0x2000 + 8r
+     - LOG_ROW_LO[r]
+     - RO
+     - none
+     - bits 31:0 of log row r (0 to 255); the read latches all 64 bits of row r
+   * - 0x2004 + 8r
+     - LOG_ROW_HI[r]
+     - RO
+     - 0
+     - bits 63:32 of the row latched by the last ``LOG_ROW_LO`` read
+   * - 0x2800
+     - LOG_STATUS
+     - RO
+     - 0
+     - [7:0] WRITE_PTR, [23:8] WRAP_COUNT, [24] OVERFLOW, [25] FROZEN
+   * - 0x2804
+     - LOG_DROPS
+     - RO
+     - 0
+     - entries not written (write FIFO full, or log frozen)
+   * - 0x2810
+     - FV_INFO
+     - RO
+     - 0
+     - first violation: [3:0] CODE, [6:4] KIND, [11:8] CLUSTER, [31] VALID
+   * - 0x2814, 0x2818, 0x281C
+     - FV_EVT, FV_BC, FV_ORBIT
+     - RO
+     - 0
+     - event, bunch and orbit counters of the first violation
+   * - 0x2820 + 4k
+     - FV_CLASS[k]
+     - RO
+     - 0
+     - class mask of the first violation, bits ``32k+31 : 32k``, k = 0 to 3
+   * - 0x2830
+     - FV_STAMP
+     - RO
+     - 0
+     - [20:0] time stamp of the first violation
+   * - 0x4000 + 0x400n + 4i
+     - PATTERN[n][i]
+     - RW
+     - none
+     - [15:0] word i (0 to 255) of the pattern RAM of link n
 
 Reads of write-only registers return zero without an error. The command bits of
 ``CMD`` and ``LINK_RESET`` act in the cycle after the access phase of their write.
-``IRQ_STATUS.HALT`` is set when the run halts, and ``BUILDER_RESET_DONE`` and
-``LINK_RESET_DONE`` when the corresponding reset finishes.
-``IRQ_STATUS.LINK_ERROR`` is set by any link counter other than *sections*. ``irq``
-is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters
-wrap, and every counter, ACQ and RDO figures included, is cleared by
-``CMD.COUNTER_CLEAR``. The dead-time counters count in every cycle, also while the
-run is stopped. A counter that is
-incremented in the cycle of a clear reads zero after it.
+``IRQ_STATUS.HALT`` is set when the run halts, and ``BUILDER_RESET_DONE``,
+``LINK_RESET_DONE`` and ``RUN_CLEAR_DONE`` when the corresponding request is done
+(see Recovery). ``IRQ_STATUS.VIOLATION`` is set by every violation counted in
+``VIOL_COUNT``, ``LINK_ERROR`` by any link counter other than *sections*, and
+``LOG_OVERFLOW`` whenever the trigger log drops an entry with its write queue full. ``irq`` is high while any
+bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters wrap, and every
+counter, ACQ and RDO figures included, is cleared by ``CMD.COUNTER_CLEAR`` and at
+the end of a run clear. The dead-time counters count in every cycle, also while the
+run is stopped. A counter that is incremented in the cycle of a clear reads zero
+after it.
+
+The log window (0x2000 to 0x2FFF) and the pattern window (0x4000 to 0x6FFF) are
+served by the trigger log and the pattern injector. The register file forwards an
+access in its access phase and holds ``PREADY`` low until the unit answers.
+``PREADY`` is high in the cycle after the answer, with the read data, and with
+``PSLVERR`` if the unit refused the access. Both units answer in the cycle after
+they take an access (see Pattern RAM and Trigger-message log), so a window access
+normally has ``PREADY`` high in the third cycle of its access phase. A pattern
+access waits longer while the injector is in reset or a run clear runs. The register file itself refuses, without forwarding, a misaligned
+address, a write with ``PSTRB`` other than ``4'b1111`` and every write to the log
+window. ``INJ_CTRL`` is not locked.
 
 Where requests meet
 -------------------
@@ -787,3 +1650,14 @@ Where requests meet
      - the END wins, the section closes without flag TIMEOUT
    * - write grants at one memory bank
      - order is free; no line FIFO overflows (see the design notes for the bound)
+   * - a write carrying a recovery request in the cycle D in which the running request
+       is done
+     - the write is refused with ``PSLVERR``, because ``RECOVERY_BUSY`` is still set
+   * - ``CMD.COUNTER_CLEAR`` together with a recovery request in one write
+     - both act, or both are refused
+   * - ``CMD.SNAPSHOT`` in the first cycle in which ``STATUS.HALTED`` is high
+     - one capture of that cycle, and the snapshot freezes
+   * - a counter increment in the cycle in which a run clear clears the counters
+     - the counter reads zero after it
+   * - an access to the pattern window during a run clear
+     - ``PREADY`` stays low until the run clear is done

@@ -7,16 +7,19 @@ L0/L1/L2 trigger sequence, and sends each L2-accepted event as one fragment on a
 32-bit readout stream. It is written in SystemVerilog for IHP SG13G2 at 80 MHz.
 
 ```
- link[0..11] --> tev_link_rx x12 --lines--> tev_mem_arb (8 banks) --lines--> tev_builder --> tev_rdo --> readout
-                   |      |  ^                                                 |   ^   |
-                   |      |  | pages                                    next/free  |   | descriptors
-                   |      v  |                                                 v   |   v
- trigger --> tev_ctrl <----+-- tev_page_alloc (next table, free list) <--------+  tev_desc_store
-  (tev_trig_rx,    \__________ commands / acknowledges __________________________/
-   tev_mec,
-   tev_busy) --> busy
-                   |
- APB  <-->  tev_regs --> irq
+ link[0..11] -> tev_pattern_inj -> tev_link_rx x12 --lines--> tev_mem_arb (8 banks) --lines--> tev_builder -> tev_rdo -> readout
+                 (pattern RAMs)      |      |  ^                                                 |   ^   |
+                                     |      |  | pages                                    next/free  |   | descriptors
+                                     |      v  |                                                 v   |   v
+ trigger --> tev_ctrl <--------------+------ tev_page_alloc (next table, free list) <------------+  tev_desc_store
+  (tev_trig_rx,    \____________ commands / acknowledges ____________________________________/
+   tev_mec,    \
+   tev_busy) --> busy        log entries --> tev_trig_log (log ring)
+                   |                               ^
+ APB  <-->  tev_regs --> irq ----------------------+ register windows
+               |   ^
+               v   | status
+            tev_recovery --> link reset, builder reset, run clear (core reset), halt clear
 ```
 
 ## Documents
@@ -45,6 +48,8 @@ make test
 | `make formal` | SymbiYosys proofs in `formal/` at small sizes (outside CI) |
 | `make model` | Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow-scripts synthesis of `tev_top` with `syn/config.mk` and the area figure (outside CI) |
+| `make sta` | pre-placement timing of the `make synth` netlist at the slow and fast corners with OpenROAD (`syn/sta.sh`, outside CI) |
+| `make coverage` | line coverage and cover points of the RTL over every test (outside CI) |
 
 `.ci/run` checks the tools it needs, installs missing Debian packages, and runs
 `make lint`, `make test`, `make elab` and `make mutants-ci`. It needs Verilator
@@ -55,26 +60,37 @@ make test
 - Twelve link receivers with header check against the expected event and the
   aligned bunch counter, idle skipping, resynchronisation on every HEADER, end
   markers, a per-link cap with truncation, a per-event link deadline, CRC-32,
-  packing into 64-bit lines through a four-deep line FIFO, and link reset.
-- Trigger sequence checker with L1 and L2 windows and timeouts, thirteen violation
-  codes with their actions, per-code counters, interrupt and halt mask.
+  packing into 64-bit lines through a four-deep line FIFO, stray-word counting, and
+  one ordered close path per link.
+- Trigger sequence checker with the trigger inputs registered at the port, L1 and
+  L2 windows and timeouts, thirteen violation codes with their actions, per-code
+  counters, interrupt and halt mask.
 - Eight event slots, an ordered event queue in L1A order, per-link expected events,
   and readout or discard commands to the builder strictly in order.
-- Busy from next-state slot and page counts with reserves, the trigger reaction time,
-  and dead-time counters by cause.
-- 512 pages of 256 bytes striped over eight banks of 2048 x 64 bits, a free-page
-  FIFO with a prefetch queue, two spare pages per link, and a next-pointer table.
+- Busy two cycles after the L0 that crosses a threshold, from slot and page counts
+  with reserves, L0s judged against busy as it was when they were presented, the
+  trigger reaction time, and dead-time counters by cause.
+- 512 pages of 256 bytes striped over eight banks of 2048 x 64 bits, a free list of
+  eight residue rings with rotating grants, a prefetch queue, two spare pages per
+  link, and a next-pointer table.
 - Bank arbiters that serve the fullest line FIFO first and hold read bursts.
 - Descriptor store in three 64 x 64 macros.
 - Three-stage event builder with discard walks and page frees, per-link CRC check,
-  builder reset that aborts at most one fragment, and a readout interface with
-  trailer, fragment CRC, backpressure and pause.
+  and a builder reset that returns its pages and slot in a bounded time whatever the
+  DAQ does; a readout interface with trailer, fragment CRC, backpressure, pause and
+  abort trailers.
+- Recovery controller that runs link reset, builder reset, run clear and halt clear
+  one at a time. Run clear aborts the stream and reinitializes every unit but the
+  register file, the readout interface and the trigger log through a second reset
+  synchronizer, then refills the free list.
+- Pattern injector with a 256 x 16 pattern RAM per link, which plays the front end
+  of every expected event through the real link receiver, memory and builder, with
+  idle insertion and faults (no END pair, bad header, code error).
+- Trigger-message log of 256 rows in a 256 x 64 macro, with a write queue, drop
+  counter, overflow interrupt, freeze on halt, and the first violation kept whole.
 - APB4 register file with configuration locked while events are in flight, status,
-  counters and interrupt.
-
-Not built yet: the recovery controller's run clear (link reset, builder reset and
-halt clear are built), the pattern injector, FSM snapshots and the trigger-message
-log ring.
+  counters, FSM snapshots, register windows into the log and pattern RAMs, and the
+  interrupt.
 
 ## Measured results
 
