@@ -376,5 +376,22 @@ the register file straight to the units, so a request acts in the cycle after it
 APB write as before. Its own state is three flops, plus ``core_clear`` and
 ``rdo_abort`` as flops of their own, because ``core_clear`` feeds the core reset
 synchronizer. Completion is seen on the units' ``reset_active`` outputs, which rise
-in the cycle after the request, on ``core_rst_n`` and on the allocator's
-``fill_done``.
+in the cycle after the request, on the release flop of the core reset synchronizer
+and on the allocator's ``fill_done``.
+
+Run clear reinitializes the core units through their asynchronous resets. The core
+reset synchronizer takes ``core_clear`` as a synchronous clear of its two stages, so
+the core reset is asserted from a flop and released through the synchronizer like
+the power-on reset. We chose this over a synchronous clear input on every unit
+because a clear term in front of each of the 16,000 core flops would cost about one
+gate each, over 0.1 mm2, and because a reset reaches every control flop, where a
+hand-written clear could miss one (design review R11). The register file, the
+recovery controller, the readout interface and the trigger log stay on the power-on
+reset. The recovery controller reads the release from the synchronizer's second
+stage (``released``) rather than from the reset net, which is a long buffer tree
+after placement.
+
+The APB port decodes a transfer from registers loaded in its setup phase, so PRDATA,
+PREADY and PSLVERR come from flops and simple gates on PSEL and PENABLE, and no path
+runs from the APB inputs through the address decode to the outputs. Reads return the
+value of their access-phase cycle as before.

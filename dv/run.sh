@@ -75,7 +75,9 @@ export -f build_one
 tops=("${!build_of_top[@]}")
 if ((${#tops[@]} > 0)); then
   parallel=$((${#tops[@]} < jobs ? ${#tops[@]} : jobs))
-  build_jobs=$((jobs / parallel > 0 ? jobs / parallel : 1))
+  # Each build may compile on half the cores: the unit testbenches finish early, and
+  # the top-level one would otherwise compile on one core alone.
+  build_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
   for top in "${tops[@]}"; do
     printf '%s\n%s\n%s\n' "${build_of_top[$top]}" "$top" "$build_jobs"
   done | xargs -d '\n' -n 3 -P "$parallel" bash -c 'build_one "$@"' _

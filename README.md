@@ -96,38 +96,47 @@ make test
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.96 % | `make test` (`top_target_rdo_util`) |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.98 % | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.54 % | `make test` (`top_target_dead_time`) |
-| the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.51 % | `make test` (`top_target_dead_time`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.49 % | `make test` (`top_target_dead_time`) |
+| the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.46 % | `make test` (`top_target_dead_time`) |
 | the same, two independent stages (for comparison) | none | 2.18 % | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 70.3 % (2.97 mm2 of cells, 4.22 mm2 of macros) | `make synth` |
+| standard-cell area against SRAM macro area | below 40 % | 65.4 % (3.04 mm2 of cells, 4.65 mm2 of macros) | `make synth` |
+| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | -3.75 ns (APB read data only; every other path meets) | `make sta` |
+| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +3.70 ns | `make sta` |
+| RTL lines hit over every test | at least 90 % | 97.9 % (2,218 of 2,265) | `make coverage` |
+| cover points of the test plan hit | all | none exist yet | `make coverage` |
+
+`make sta` times the synthesized netlist with OpenROAD after a net repair for slew,
+capacitance and fanout with wire-load estimates, without placement, and without
+recovery and removal checks, because reset nets are buffered only in placement.
 
 `make formal` proves at small sizes that the allocator never grants a page that is
-held and never loses one (k-induction), that commands leave in L1A order (PDR), that
-a stored and decided head is freed within eight cycles of a builder that answers in
-four (PDR), and that available pages equal free pages less unused claims and never
-go negative (k-induction on `tev_busy`; a bounded check of depth 10 on `tev_ctrl`).
-`make model` runs the two Murphi models without errors.
+held and never loses one, with the free list in residue rings (k-induction), that
+commands leave in L1A order (PDR), that a stored and decided head is freed within a
+bound (PDR), and that available pages equal free pages less unused claims and never
+go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). `make model`
+runs the two Murphi models without errors; the page model includes run clear and the
+residue rings.
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Logic area is 70.3 % of the macro area against a target below 40 % (`make synth`). | Flops are 1.03 mm2 (21,030) and the buffers that synthesis inserts are 0.89 mm2. The largest flop users are the link close queues (eight descriptors per link), the line FIFOs and the 96 link counters. ABC's area script gave 78.4 %, and dropping pass-through buffers changed nothing; the RTL has not been reduced yet. |
-| Timing is not closed and `make pnr` has not been run. | A floorplan estimate with wire-load models shows the L0 admission path from `trig_msg` to `busy` at -13.8 ns at the slow corner, before any buffering. The path needs a pipeline stage that keeps busy one cycle after the L0. |
-| `top_link_errors` fails: a header with the expected event counter whose bunch word has bits 15:12 set, or whose bunch counter is `ORBIT_LEN` or more, opens the section with BC_MISMATCH. | The specification makes such a header stray, so the real section that follows is lost as stray words. |
-| The specification does not yet settle: the free-page count at idle (the design reads 488, 512 less 24 spares), whether words discarded after a timeout or a link reset count as stray, whether a rejected section cut by a HEADER counts as no END, whether a data word in the cycle the link deadline is seen is stored, and which L0 is the previous one after a dropped L0. | The top-level model accepts the design's choice or a range there, and its tests avoid the rest. |
-| `top_reset_low_at_start` fails on a unit assertion at the first clock edge. | With `rst_n` low from time zero there is no falling edge in simulation, so the flops keep their random state until the first clock and assertions sample it. |
-| The backlog bound of a line FIFO assumes that the pages in use are spread over the bank residues. Twelve links writing one-line sections into pages of one residue would need more than one write a cycle at one bank. | Found by reasoning; the free list does not enforce a spread. |
-| Four or more events in a row that a link must close without data (outside its mask, or overdue), followed at once by its next header, make that header stray. | Found by reasoning; the link closes such events one per cycle and checks the header before it reaches its event. No test yet. |
-| After an ahead-by-one header into an event outside the link mask, a word in the very next cycle is dropped without a stray count. | Found by a probe; the stray pulse is one per cycle. |
-| A DAQ that holds `rdo_ready` low forever also stalls a builder reset. | The abort trailer needs room in the output FIFO. |
-| Run clear, the pattern injector, FSM snapshots and the trigger-message log are not built. | Later work in the plan. |
-| Line and branch coverage is not measured. | The coverage target is not yet part of CI. |
-| The unit testbenches of the link receiver, memory units, control path, builder and register file use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| A CI run took 13 minutes on an 8-core machine, against an aim of ten. | The 2,000-event dead-time run alone takes about four minutes, and every mutant rebuilds its testbench. |
+| Logic area is 65.4 % of the macro area against a target below 40 % (`make synth`). | Of the 3.04 mm2 of cells, 0.97 mm2 are `sg13g2_buf_1` that ABC's `buffer -c` step puts in (about one per flop input and one on many single-load nets; the flow removes them at floorplan, but the target counts them), and 0.98 mm2 are 19,925 flops. Without those buffers the figure would be 44.4 %. The close queues, read-data capture flops and expected-event multiplexers were reduced in the RTL, while the injector, the log and the snapshots added about 1,000 flops. The next candidates are the eight-bank write crossbar, the line FIFOs (3,072 bits that the architecture fixes at four lines per link) and the builder's descriptor copies. |
+| Worst setup slack before placement is -3.75 ns at the slow corner (`make sta`), on 37 paths from the registered APB address through the read multiplexer to `apb_rsp.prdata`. | PRDATA must carry the value of the access-phase cycle with no wait state, so the read multiplexer sits between the address flops and the port. Registering PRDATA in the setup phase would return the value of the cycle before; that needs a specification change and new register models. The fast corner meets with +3.70 ns, and every internal path meets at both corners. |
+| No cover points are compiled into simulation, so `make coverage` ends with MISS although 97.9 % of RTL lines are hit. | The cover properties exist only in the formal harnesses. The test plan's cover points are still to be written. Coverage is not yet part of CI. |
+| `make pnr` and the gate-level test from X in Icarus have not been run. | Planned for the release; the block is over 40,000 cells, so layout goes unit by unit. |
+| `DT_TOTAL` is checked against the count of busy-high cycles seen at the `busy` port, within four cycles, not against the model. | The model's `busy` is not cycle-exact where it follows the builder or a register write. |
+| `EVENTS_READ` after a builder reset is checked as a range. | The specification does not say whether an event cut by a builder reset counts as read. |
+| The top-level model does not time the end of a reset, a run clear or the free-list fill; tests tell it when they see the end at the ports. | Unit tests of the recovery controller and the builder check those times against their bounds. |
+| A pattern-window access held off by a run clear is not tested at the top level, and an L2 reject or a deadline that meets a playing injector lane is not modelled. | The APB master of the testbench gives up after 64 cycles; the model's word timing is not exact in those races. |
+| The snapshot fields of the three builder stages are checked at the top level only at idle and during the fill. | Their states while events are in flight are not predicted by the transaction-level model. |
+| With a two-word readout FIFO, `builder_rst_mid_stream` loses a fragment, so the FIFO stays at eight words (210 more flops). | The cause is not yet found. |
+| The bound of four queued closes with data per link is argued, not proved, against the descriptor store's worst service. | An assertion fires if it is ever exceeded. |
+| The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
+| The 96 link counters of 16 bits stay in flops. | A 256 x 16 macro with read-modify-write would save about 12,000 um2 net and add an APB wait state. |
+| A CI run took 28 minutes on an 8-core machine, against an aim of ten minutes. | 180 tests, the 2,000-event dead-time run alone about four minutes, and every mutant rebuilds its testbench. Builds now share the cores so that the top-level testbench does not compile on one core. |
 
-The two failing tests above are listed in `dv/known_issues.list`, so `dv/run.sh`
-reports them as XFAIL and they do not fail CI. A listed test that passes fails the
-run, so the list stays current.
+`dv/known_issues.list` is empty: every test in `make test` passes. A listed test
+that passes fails the run, so the list stays current.
