@@ -216,16 +216,22 @@ specification charges it at the refill grant.
 Mutants
 -------
 
-The mutant table ``mut/mutants.tsv`` holds 30 deliberate one-line test bugs. The
-lines were drawn with ``shuf`` by ``mut/draw.sh`` across the units, and each fault was
-picked from the fixed operator list in ``mut/operators.py``. ``mut/run.sh`` applies
+The mutant table ``mut/mutants.tsv`` holds deliberate one-line test bugs: the first
+draw of 30 across the units, less the rows whose lines were later rewritten (M008,
+M009, M022, M027), and seven rows drawn later for the recovery controller, the
+injector lane and the trigger log (M032 to M038), 33 rows in all. The lines were
+drawn with ``shuf`` by ``mut/draw.sh``, and each fault was picked from the fixed
+operator list in ``mut/operators.py``. A row whose line moved keeps its text and
+follows it (M007 now stands at the same statement further down its file). ``mut/run.sh`` applies
 each one to a copy of the repository and runs the test named in its row there. A
 build error or a wall-clock time-out is reported as an error and never counts as a
 kill. A survivor whose row is marked equivalent passes only if ``mut/equiv.sh``
 completes a Yosys equivalence proof (``equiv_simple`` and ``equiv_induct``) of the
 mutated unit against the original. At most two rows may be waived, each with its
 reason in the table. ``make mutants-ci`` runs the rows of the units listed in
-``mut/ci_units.txt``, and ``.ci/run`` calls it.
+``mut/ci_units.txt``, and ``.ci/run`` calls it. The last CI run before this landing
+gave 30 killed, one proved equivalent (M013) and two survivors, M011 and M020, the
+two waived reset-value rows.
 
 Coverage
 --------

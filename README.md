@@ -136,7 +136,7 @@ residue rings.
 | The bound of four queued closes with data per link is argued, not proved, against the descriptor store's worst service. | An assertion fires if it is ever exceeded. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
 | The 96 link counters of 16 bits stay in flops. | A 256 x 16 macro with read-modify-write would save about 12,000 um2 net and add an APB wait state. |
-| A CI run took 28 minutes on an 8-core machine, against an aim of ten minutes. | 180 tests, the 2,000-event dead-time run alone about four minutes, and every mutant rebuilds its testbench. Builds now share the cores so that the top-level testbench does not compile on one core. |
+| A CI run took 20 minutes on an 8-core machine (lint, 180 tests, elab, 33 mutants), against an aim of ten minutes. | The 2,000-event dead-time run alone takes about four minutes, and every mutant rebuilds its testbench. |
 
 `dv/known_issues.list` is empty: every test in `make test` passes. A listed test
 that passes fails the run, so the list stays current.
