@@ -217,3 +217,69 @@ the requirements.
        write queue with a drop counter and an overflow bit, APB reads served first,
        and the row latched when its low word is read.
      - ``log_flood``; ``log_random_1``; ``top_log_flood``
+
+Review of the area redesign
+---------------------------
+
+After the second full synthesis the plan set an area budget and proposed smaller
+link receivers, APB reads from a flop and a write priority with hysteresis. These
+changes were reviewed against the requirements. No fault was found in the APB read
+from a flop. It adds one wait state to every register read, no unit depends on read
+timing, and the specification states the wait state.
+
+Each fix below keeps the design as it was, so the tests named in the last column
+guard against the proposed change rather than catch a fault of the present design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R14
+     - Building a line in place in the tail entry of the line FIFO removes the
+       assembly register, which is the fifth line of buffering in the wait bound.
+       Twelve links at full rate in pages of one residue complete lines for one bank
+       while a read burst holds it, and the next word of the last link finds no free
+       entry.
+     - data loss
+     - The assembly register stays. In-place assembly would need a new wait bound, a
+       stronger write priority and an assertion that matches the new bound.
+     - The line FIFO overflow assertion of ``tev_link_store`` and the full-FIFO wait
+       assertion of ``tev_mem_arb``, on in ``top_residue_worst`` and
+       ``top_target_dead_time``, to be run again after any change to the link store
+   * - R15
+     - A budget of 560 flops per link leaves about 54 flops for close bookkeeping,
+       but the R10 bound needs about 338. Close queues cut to fit drop a close or
+       stall the link when every link closes overdue events at once. The head
+       register that the plan wanted to remove does not exist.
+     - hang, data loss
+     - The budget is set as area per unit (70,000 um2 per link receiver and
+       0.95 mm2 for the rest), and combinational logic is looked at first. The
+       close queues keep the depth of the bound derived in the design notes.
+     - The close bound in the design notes (link receiver, close bound);
+       ``link_rx_close_burst`` (closes with data every four cycles against a slow
+       store); ``top_cov_close_bound`` (every link closes in the same cycle while
+       the builder reads descriptors); ``top_r10_empty_sections``;
+       ``top_r10_dead_links``
+   * - R16
+     - A link that stays urgent from the high-water mark down to a low-water mark
+       stays urgent for a whole page when twelve links share a residue. The
+       builder's reads then lose every bank in the write wave, and readout drops to
+       about half its rate.
+     - target missed
+     - No low-water hysteresis. A read burst is aborted only while a line FIFO is
+       at its high-water mark, which is the write hysteresis of the thesis (4.7.3).
+     - ``top_target_rdo_util`` and ``top_residue_worst``, unchanged
+   * - R17
+     - Three write lanes of four links each carry exactly the peak rate. Two links in
+       different lanes writing pages of one residue want the same bank for every
+       line, and the lane that loses falls behind for good.
+     - data loss
+     - No write lanes. Lanes would be built only with four or more of them, with the
+       fullest line FIFO first across lanes, and with the wait bound shown again.
+     - No lanes are built. If they are, the overflow assertions in
+       ``top_residue_worst``

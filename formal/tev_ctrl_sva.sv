@@ -19,6 +19,8 @@ module tev_ctrl_sva #(
     input logic                                             page_pop,
     input logic                 [     tev_pkg::SlotWidth:0] free_slots,
     input logic                 [tev_pkg::PageCountWidth:0] avail_pages,
+    input logic                                             run_idle,
+    input logic                                             all_free,
     input link_exp_t                                        link_exp      [Cfg.NumLinks],
     input logic                 [         Cfg.NumLinks-1:0] link_adv,
     input logic                 [         Cfg.NumLinks-1:0] sec_done_valid,
@@ -312,6 +314,9 @@ module tev_ctrl_sva #(
 
   assert property (fill_done |-> !avail_pages[AvailWidth-1])
   else $error("tev_ctrl_sva: page reserve negative");
+
+  assert property (run_idle == (all_free && outstanding == '0))
+  else $error("tev_ctrl_sva: run idle %0b with %0d pages claimed", run_idle, outstanding);
 
   // RETIRE TIME
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot

@@ -25,9 +25,11 @@ module tev_page_alloc_sva #(
     input tev_pkg::page_count_t                    free_count,
     input logic                                    pop,
     input logic                                    push,
-    // free list writes inside the allocator
+    // state inside the allocator
     input logic                                    list_write,
-    input tev_pkg::page_t                          list_wdata
+    input tev_pkg::page_t                          list_wdata,
+    input logic                                    fill_complete,
+    input tev_pkg::fsm_state_t                     fsm
 );
 
   import tev_pkg::*;
@@ -133,6 +135,13 @@ module tev_page_alloc_sva #(
 
   assert property ((allocated & owned) == '0)
   else $error("tev_page_alloc_sva: a page is both free and held");
+
+  assert property (list_write |-> 32'(list_wdata) < NumPages && (!owned[list_wdata] || push))
+  else $error("tev_page_alloc_sva: page %0d written to the free list while it is held", list_wdata);
+
+  // FILL STATE
+  assert property (fsm == (fill_done ? 4'd2 : fill_complete ? 4'd1 : 4'd0))
+  else $error("tev_page_alloc_sva: snapshot state %0d disagrees with the fill", fsm);
 
   // CHAINS
   for (genvar link = 0; link < NumLinks; link++) begin : g_link

@@ -38,7 +38,7 @@ module tev_mec #(
     input logic [NumSlots-1:0] l2_reject,
     output logic record_ready,
     // slot states
-    output logic [NumSlots-1:0] slot_free,  // FREE and its trigger record written
+    output logic [NumSlots-1:0] slot_free,
     output logic [NumSlots-1:0] slot_wait_l1,
     output logic [NumSlots-1:0] slot_l1_done,
     output logic [NumSlots-1:0] slot_l2_done,
@@ -87,24 +87,23 @@ module tev_mec #(
   end
 
   // SLOT STATE
-  slot_state_e                 state                                          [NumSlots];
-  slot_state_e                 state_next                                     [NumSlots];
+  slot_state_e                 state                              [NumSlots];
+  slot_state_e                 state_next                         [NumSlots];
   logic         [NumSlots-1:0] decided;
   logic         [NumSlots-1:0] rejected;
   logic         [NumSlots-1:0] link_late;  // link deadline passed
-  logic         [NumSlots-1:0] record_wait;  // trigger record not yet written
-  logic         [NumLinks-1:0] closed                                         [NumSlots];
-  logic         [NumLinks-1:0] closed_next                                    [NumSlots];
-  link_mask_t                  link_mask                                      [NumSlots];
-  trig_status_t                status                                         [NumSlots];
-  bunch_time_t                 l1a_time                                       [NumSlots];
-  cycles_t                     cycles                                         [NumSlots];
+  logic         [NumLinks-1:0] closed                             [NumSlots];
+  logic         [NumLinks-1:0] closed_next                        [NumSlots];
+  link_mask_t                  link_mask                          [NumSlots];
+  trig_status_t                status                             [NumSlots];
+  bunch_time_t                 l1a_time                           [NumSlots];
+  cycles_t                     cycles                             [NumSlots];
 
   // EVENT QUEUE
-  index_t                      queue                                          [NumSlots];
+  index_t                      queue                              [NumSlots];
   ptr_t                        head;
   ptr_t                        tail;
-  ptr_t                        link_ptr                                       [NumLinks];
+  ptr_t                        link_ptr                           [NumLinks];
   slot_t                       head_slot;
   logic                        queue_empty;
 
@@ -128,38 +127,21 @@ module tev_mec #(
   end
 
   // TRIGGER RECORDS
-  trig_wr_t record;
-  logic     record_sent;
+  // The record goes to the descriptor store from the port register in the cycle
+  // the L0 is taken, without a copy here. The store takes a record in every cycle
+  // once it is out of reset, and an L0 is refused while it is not ready.
+  assign record_ready  = trig_wr_ready;
+  assign trig_wr_valid = l0_take;
 
   always_comb begin
-    record             = '0;
-    record.slot        = l0_slot;
-    record.rec.evt     = l0_msg.evt;
-    record.rec.bc      = l0_msg.bc;
-    record.rec.orbit   = l0_msg.orbit;
-    record.rec.classes = l0_msg.classes;
-    record.rec.cluster = l0_msg.cluster;
+    trig_wr             = '0;
+    trig_wr.slot        = l0_slot;
+    trig_wr.rec.evt     = l0_msg.evt;
+    trig_wr.rec.bc      = l0_msg.bc;
+    trig_wr.rec.orbit   = l0_msg.orbit;
+    trig_wr.rec.classes = l0_msg.classes;
+    trig_wr.rec.cluster = l0_msg.cluster;
   end
-
-  // The descriptor store takes a record in every cycle once it is out of reset, so
-  // one register is enough. An L0 is refused only while the register is held.
-  assign record_ready = !trig_wr_valid || trig_wr_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trig_wr_valid <= 1'b0;
-    end else begin
-      trig_wr_valid <= l0_take || (trig_wr_valid && !trig_wr_ready);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l0_take) begin
-      trig_wr <= record;
-    end
-  end
-
-  assign record_sent = trig_wr_valid && trig_wr_ready;
 
   // SLOT TRANSITIONS
   always_comb begin
@@ -210,32 +192,26 @@ module tev_mec #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        state[s]       <= SLOT_FREE;
-        decided[s]     <= 1'b0;
-        rejected[s]    <= 1'b0;
-        link_late[s]   <= 1'b0;
-        record_wait[s] <= 1'b0;
-        closed[s]      <= '0;
-        link_mask[s]   <= '0;
-        status[s]      <= '0;
+        state[s]     <= SLOT_FREE;
+        decided[s]   <= 1'b0;
+        rejected[s]  <= 1'b0;
+        link_late[s] <= 1'b0;
+        closed[s]    <= '0;
+        link_mask[s] <= '0;
+        status[s]    <= '0;
       end
     end else begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         state[s]  <= state_next[s];
         closed[s] <= closed_next[s];
 
-        if (record_sent && trig_wr.slot == slot_t'(s)) begin
-          record_wait[s] <= 1'b0;
-        end
-
         if (l0_take && l0_slot == slot_t'(s)) begin
-          decided[s]     <= 1'b0;
-          rejected[s]    <= 1'b0;
-          link_late[s]   <= 1'b0;
-          record_wait[s] <= 1'b1;
-          closed[s]      <= '0;
-          link_mask[s]   <= l0_mask;
-          status[s]      <= l0_status;
+          decided[s]   <= 1'b0;
+          rejected[s]  <= 1'b0;
+          link_late[s] <= 1'b0;
+          closed[s]    <= '0;
+          link_mask[s] <= l0_mask;
+          status[s]    <= l0_status;
         end
 
         if (l1_accept && decision_slot == slot_t'(s)) begin
@@ -371,7 +347,7 @@ module tev_mec #(
   always_comb begin
     all_free = 1'b1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_free[s] = state[s] == SLOT_FREE && !record_wait[s];
+      slot_free[s] = state[s] == SLOT_FREE;
       slot_wait_l1[s] = state[s] == SLOT_WAIT_L1;
       slot_l1_done[s]   = state[s] == SLOT_ACQUIRE || state[s] == SLOT_STORED ||
           state[s] == SLOT_READOUT || state[s] == SLOT_DISCARD;
@@ -516,7 +492,7 @@ module tev_mec #(
     else $error("tev_mec: L2 decision for slot %0d outside acquisition", s);
   end
 
-  assert property (l0_take |-> state[l0_slot] == SLOT_FREE && !record_wait[l0_slot])
+  assert property (l0_take |-> state[l0_slot] == SLOT_FREE)
   else $error("tev_mec: L0 given a slot in use");
 
   assert property (l1_accept |-> state[decision_slot] == SLOT_WAIT_L1)
@@ -528,11 +504,8 @@ module tev_mec #(
   assert property (cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd))
   else $error("tev_mec: command dropped or changed before it was taken");
 
-  assert property (l0_take |-> record_ready)
-  else $error("tev_mec: trigger record overwritten");
-
-  assert property (trig_wr_valid && !trig_wr_ready |=> trig_wr_valid && $stable(trig_wr))
-  else $error("tev_mec: trigger record dropped or changed before it was taken");
+  assert property (trig_wr_valid |-> trig_wr_ready)
+  else $error("tev_mec: trigger record sent to a store that is not ready");
 `endif
 
 endmodule

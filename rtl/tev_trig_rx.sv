@@ -25,7 +25,7 @@ module tev_trig_rx #(
     input logic [NumSlots-1:0] slot_l2_done,  // L2-decided, in flight
     // resources
     input logic pages_ok,  // pages cover the claim
-    input logic record_ready,  // record buffer has room
+    input logic record_ready,  // descriptor store takes the record
     // slot updates
     output logic l0_take,
     output tev_pkg::slot_t l0_slot,
@@ -126,16 +126,31 @@ module tev_trig_rx #(
   assign is_reject = (msg.kind == TRIG_L1R) || (msg.kind == TRIG_L2R);
 
   // TIMEOUT FLAGS
-  // The timeout compares of every slot are made one cycle ahead, from the next time
-  // base, and kept in flops, so a message meets single bits. A slot taken in this
-  // cycle has age 0 or 1 in the next one.
+  // The timeout compares of every slot are made one cycle ahead and kept in flops,
+  // so a message meets single bits. The next age is the present age plus the
+  // strobe, so the present age is compared with the timeout less the strobe, which
+  // saves an adder per slot. A slot taken in this cycle has age 0 or 1 in the next
+  // one.
   logic        [NumSlots-1:0] l1_due;  // age reached L1_TIMEOUT
   logic        [NumSlots-1:0] l2_due;
-  bunch_time_t                now_next;
   bunch_time_t                fresh_age;
+  bunch_time_t                l1_due_limit;
+  bunch_time_t                l2_due_limit;
+  logic                       l1_due_all;  // a zero timeout is due at any age
+  logic                       l2_due_all;
+  bunch_time_t                slot_age                                        [NumSlots];
 
-  assign now_next  = now + bunch_time_t'(strobe_q);
-  assign fresh_age = bunch_time_t'(strobe_q);
+  assign fresh_age    = bunch_time_t'(strobe_q);
+  assign l1_due_limit = ctl.l1_timeout - bunch_time_t'(strobe_q);
+  assign l2_due_limit = ctl.l2_timeout - bunch_time_t'(strobe_q);
+  assign l1_due_all   = strobe_q && ctl.l1_timeout == '0;
+  assign l2_due_all   = strobe_q && ctl.l2_timeout == '0;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_age[s] = now - slot_l0_time[s];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,8 +162,8 @@ module tev_trig_rx #(
           l1_due[s] <= fresh_age >= ctl.l1_timeout;
           l2_due[s] <= fresh_age >= ctl.l2_timeout;
         end else begin
-          l1_due[s] <= (now_next - slot_l0_time[s]) >= ctl.l1_timeout;
-          l2_due[s] <= (now_next - slot_l0_time[s]) >= ctl.l2_timeout;
+          l1_due[s] <= l1_due_all || slot_age[s] >= l1_due_limit;
+          l2_due[s] <= l2_due_all || slot_age[s] >= l2_due_limit;
         end
       end
     end
@@ -157,18 +172,13 @@ module tev_trig_rx #(
   // PENDING QUEUES
   // Both queues keep L0 order and share one timeout each, so expired entries
   // always form a prefix of their queue. A rank is the position in the queue.
-  logic        [NumSlots-1:0] pending_l2;
-  logic        [NumSlots-1:0] expire_l1;
-  logic        [NumSlots-1:0] expire_l2;
-  logic        [NumSlots-1:0] evt_match;
-  logic        [NumSlots-1:0] counters_match;
-  logic        [NumSlots-1:0] outside_l1;  // age outside the L1 window
-  logic        [NumSlots-1:0] outside_l2;
-  bunch_time_t                slot_age                                 [NumSlots];
+  logic [NumSlots-1:0] pending_l2;
+  logic [NumSlots-1:0] expire_l1;
+  logic [NumSlots-1:0] expire_l2;
+  logic [NumSlots-1:0] evt_match;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_age[s]   = now - slot_l0_time[s];
       pending_l2[s] = slot_l1_done[s] && !slot_l2_done[s];
       expire_l1[s]  = slot_wait_l1[s] && l1_due[s];
       expire_l2[s]  = pending_l2[s] && l2_due[s];
@@ -176,29 +186,25 @@ module tev_trig_rx #(
     end
   end
 
-  // Every slot is checked against the counters and the windows, beside the match
-  always_comb begin
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      counters_match[s] = (slot_bc[s] == msg.bc) && (slot_orbit[s] == msg.orbit);
-      outside_l1[s]     = (slot_age[s] < ctl.l1_win_min) || (slot_age[s] > ctl.l1_win_max);
-      outside_l2[s]     = (slot_age[s] < ctl.l2_win_min) || (slot_age[s] > ctl.l2_win_max);
-    end
-  end
-
   // DECISION MATCH
   // A decision goes to the oldest live entry of its queue with its event counter.
-  // The selections are AND-OR terms of the one-hot match, so that the counter check
-  // and the older entries follow it in a few gates.
-  logic  [NumSlots-1:0] level_queue;
-  logic  [NumSlots-1:0] candidate;
-  logic  [NumSlots-1:0] first_candidate;
-  logic  [NumSlots-1:0] older;
-  logic  [NumSlots-1:0] hit_onehot;
-  logic                 hit;
-  logic                 counters_ok;
-  logic                 apply;
-  logic                 outside_window;
-  rank_t                hit_rank;
+  // The selections are AND-OR terms of the one-hot match. The counters and the age
+  // of the matched entry are selected first and compared once, not per slot.
+  logic        [NumSlots-1:0] level_queue;
+  logic        [NumSlots-1:0] candidate;
+  logic        [NumSlots-1:0] first_candidate;
+  logic        [NumSlots-1:0] older;
+  logic        [NumSlots-1:0] hit_onehot;
+  logic                       hit;
+  logic                       counters_ok;
+  logic                       apply;
+  logic                       outside_window;
+  rank_t                      hit_rank;
+  bc_cnt_t                    hit_bc;
+  orbit_cnt_t                 hit_orbit;
+  bunch_time_t                hit_age;
+  bunch_time_t                window_min;
+  bunch_time_t                window_max;
 
   always_comb begin
     level_queue = is_l1 ? slot_wait_l1 : pending_l2;
@@ -216,16 +222,24 @@ module tev_trig_rx #(
 
   assign hit = (is_l1 || is_l2) && (candidate != '0);
   assign hit_onehot = first_candidate;
-  assign counters_ok = (first_candidate & counters_match) != '0;
+  assign window_min = is_l1 ? ctl.l1_win_min : ctl.l2_win_min;
+  assign window_max = is_l1 ? ctl.l1_win_max : ctl.l2_win_max;
+  assign counters_ok = hit_bc == msg.bc && hit_orbit == msg.orbit;
   assign apply = hit && counters_ok;
-  assign outside_window = (first_candidate & (is_l1 ? outside_l1 : outside_l2)) != '0;
+  assign outside_window = hit && (hit_age < window_min || hit_age > window_max);
 
   always_comb begin
     decision_slot = '0;
     hit_rank      = '0;
+    hit_bc        = '0;
+    hit_orbit     = '0;
+    hit_age       = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       decision_slot = decision_slot | (slot_t'(s) & {SlotWidth{first_candidate[s]}});
       hit_rank      = hit_rank | (slot_rank[s] & {RankWidth{first_candidate[s]}});
+      hit_bc        = hit_bc | (slot_bc[s] & {$bits(bc_cnt_t) {first_candidate[s]}});
+      hit_orbit     = hit_orbit | (slot_orbit[s] & {$bits(orbit_cnt_t) {first_candidate[s]}});
+      hit_age       = hit_age | (slot_age[s] & {TimeWidth{first_candidate[s]}});
     end
     for (int unsigned s = 0; s < NumSlots; s++) begin
       older[s] = 1'b0;

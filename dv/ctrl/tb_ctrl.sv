@@ -292,7 +292,6 @@ module tb_ctrl;
 
       // descriptor store
       trig_wr_ready = chance(wr_ready_pct);
-      if (trig_wr_valid && trig_wr_ready) desc_rec[trig_wr.slot] = trig_wr.rec;
 
       // builder: pages back, readouts in order, discards may overtake
       page_push = 0;
@@ -355,17 +354,24 @@ module tb_ctrl;
     end
   endtask
 
-  // The log entry is driven in the cycle the message is acted on, so it is sampled
-  // before the edge and compared with the model's entry for that cycle.
+  // The log entry and the trigger record are driven in the cycle the message is
+  // acted on, so they are sampled before the edge and compared with the model's
+  // entries for that cycle.
   clocking sample_cb @(posedge clk);
     default input #1step;
-    input log_valid, log, log_msg, slot_fsm;
+    input log_valid, log, log_msg, slot_fsm, trig_wr_valid, trig_wr, trig_wr_ready;
   endclocking
 
   always @(posedge clk) begin
     #1;
     if (rst_n) begin
       compare("log_valid", 256'(sample_cb.log_valid), 256'(u_model.log_valid));
+      compare("trig_wr_valid", 256'(sample_cb.trig_wr_valid), 256'(u_model.trig_wr_valid));
+      if (sample_cb.trig_wr_valid) begin
+        compare("trig_wr", 256'(sample_cb.trig_wr), 256'(u_model.trig_wr));
+        if (!sample_cb.trig_wr_ready) fail("trigger record sent while the store is not ready");
+        desc_rec[sample_cb.trig_wr.slot] = sample_cb.trig_wr.rec;
+      end
       if (sample_cb.log_valid) begin
         compare("log", 256'(sample_cb.log), 256'(u_model.log));
         compare("log_msg", 256'(sample_cb.log_msg), 256'(u_model.log_msg));
@@ -405,8 +411,6 @@ module tb_ctrl;
       if (events.rdo_done) begin
         compare("events.rdo_cycles", 256'(events.rdo_cycles), 256'(u_model.events.rdo_cycles));
       end
-      compare("trig_wr_valid", 256'(trig_wr_valid), 256'(u_model.exp_trig_wr_valid));
-      if (trig_wr_valid) compare("trig_wr", 256'(trig_wr), 256'(u_model.exp_trig_wr));
       compare("cmd_valid", 256'(cmd_valid), 256'(u_model.exp_cmd_valid));
       if (cmd_valid) compare("cmd", 256'(cmd), 256'(u_model.exp_cmd));
       for (int l = 0; l < NumLinks; l++) begin
@@ -1157,9 +1161,9 @@ module tb_ctrl;
     idle(1);
     if (sec_done_valid != '1) fail("closes not in one cycle");
     send_t(TRIG_L0, 802, t802);
-    idle(1);
     if (!trig_wr_valid || trig_wr.rec.evt != 802)
       fail("L0 not taken with the returns of its cycle");
+    idle(1);
     if (avail_pages != 12) fail("available pages after the closes and the L0");
     send(TRIG_L1R, 801);
     send_at(TRIG_L1R, 802, t802, 6);
@@ -1307,16 +1311,17 @@ module tb_ctrl;
       run_plan(cycle + longint'(pick(2000)) + 200);
       plan.delete();
       reset_block();
+      // the descriptor store is ready once out of reset
+      wr_ready_pct = 100;
       // first cycle after reset: ignored while the free list fills
       send(TRIG_L0, 24'h600);
       if (log_valid) fail("message taken in the first cycle after reset");
-      idle(1);
       if (trig_wr_valid) fail("L0 taken in the first cycle after reset");
-      idle(FillCycles - 2);
+      idle(FillCycles - 1);
       fill_done = 1'b1;
       send_t(TRIG_L0, 24'h601, t0);
-      idle(1);
       if (!trig_wr_valid) fail("first L0 after the fill not taken");
+      idle(1);
       send_at(TRIG_L1A, 24'h601, t0, 8);
       send_at(TRIG_L2A, 24'h601, t0, 20);
       drain(8000);

@@ -49,7 +49,6 @@ module tb_ctrl_model #(
     bit           decided;
     bit           rejected;
     bit           link_late;
-    bit           record_wait;
     bit           report_wait;
     bit           report_l2;
     trig_status_t status;
@@ -64,7 +63,6 @@ module tb_ctrl_model #(
   int evq[$];  // event queue, L1A order, until the command
   int evq_first_seq;  // sequence number of evq[0]
   int link_seq[NumLinks];
-  trig_wr_t records[$];
   int outstanding;
   bit busy;
   busy_causes_t causes;
@@ -89,16 +87,16 @@ module tb_ctrl_model #(
   bit p_strobe;  // the time base follows the strobe one cycle late
   int drop_claims;  // claims of events that ended at L1 in the previous cycle
 
-  // LOG ENTRY OF THE CYCLE JUST MODELLED
+  // LOG ENTRY AND TRIGGER RECORD OF THE CYCLE JUST MODELLED
   bit log_valid;
   trig_log_t log;
   trig_msg_t log_msg;
+  bit trig_wr_valid;
+  trig_wr_t trig_wr;
 
   // EXPECTED OUTPUTS DERIVED FROM THE STATE
   bit exp_cmd_valid;
   bld_cmd_t exp_cmd;
-  bit exp_trig_wr_valid;
-  trig_wr_t exp_trig_wr;
   bit exp_run_idle;
   link_exp_t exp_link[NumLinks];
 
@@ -125,7 +123,7 @@ module tb_ctrl_model #(
     int count;
     count = 0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (slot[s].state == FREE && !slot[s].record_wait && !slot[s].report_wait) count++;
+      if (slot[s].state == FREE && !slot[s].report_wait) count++;
     end
     return count;
   endfunction
@@ -156,7 +154,6 @@ module tb_ctrl_model #(
       slot[s].decided = 0;
       slot[s].rejected = 0;
       slot[s].link_late = 0;
-      slot[s].record_wait = 0;
       slot[s].report_wait = 0;
       slot[s].report_l2 = 0;
       slot[s].status = '0;
@@ -168,7 +165,8 @@ module tb_ctrl_model #(
     evq.delete();
     evq_first_seq = 0;
     for (int l = 0; l < NumLinks; l++) link_seq[l] = 0;
-    records.delete();
+    trig_wr_valid = 0;
+    trig_wr = '0;
     outstanding = 0;
     busy = 1;
     causes = '0;
@@ -204,14 +202,12 @@ module tb_ctrl_model #(
     if (evq.size() > 0) begin
       int h;
       h = evq[0];
-      exp_cmd_valid = slot[h].state == STORED && slot[h].decided && !slot[h].record_wait;
+      exp_cmd_valid = slot[h].state == STORED && slot[h].decided;
       exp_cmd.op = slot[h].rejected ? BLD_DISCARD : BLD_READOUT;
       exp_cmd.slot = slot_t'(h);
       exp_cmd.link_mask = slot[h].mask;
       exp_cmd.status = slot[h].status;
     end
-    exp_trig_wr_valid = records.size() > 0;
-    exp_trig_wr = (records.size() > 0) ? records[0] : '0;
     exp_run_idle = outstanding == 0;
     for (int s = 0; s < NumSlots; s++) begin
       if (slot[s].state != FREE) exp_run_idle = 0;
@@ -263,6 +259,7 @@ module tb_ctrl_model #(
     int l2_win_slot;
     bit take;
     int take_slot;
+    trig_wr_t record;
     int returns;
     int avail_before;
     int claim;
@@ -414,15 +411,15 @@ module tb_ctrl_model #(
     foreach (l1_drop[i]) drop_claims += slot[l1_drop[i]].claim;
 
     // L0 admission: lowest usable slot and the pages, both as at the start of the
-    // cycle; the record register must be free or be emptied in this cycle
+    // cycle, and a descriptor store ready for the record
     if (is_l0) begin
       bit seq_err;
       bit late;
       for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (slot[s].state == FREE && !slot[s].record_wait && !slot[s].report_wait) take_slot = s;
+        if (slot[s].state == FREE && !slot[s].report_wait) take_slot = s;
       end
       avail_before = avail_now;
-      take = take_slot >= 0 && avail_before >= claim && (records.size() == 0 || trig_wr_ready);
+      take = take_slot >= 0 && avail_before >= claim && trig_wr_ready;
       seq_err = prev_valid && p_msg.evt != prev_evt + 24'd1;
       late = p_late;
       if (!take) code = VIOL_L0_NO_RES;
@@ -439,8 +436,7 @@ module tb_ctrl_model #(
         rec.rec.cluster = p_msg.cluster;
         last_l0_taken = 1;
         last_l0_slot = take_slot;
-        // record buffer: the pop of this cycle is applied below
-        records.push_back(rec);
+        record = rec;
         slot[take_slot].status = '0;
         slot[take_slot].status[TSTAT_EVT_SEQ] = seq_err;
         slot[take_slot].status[TSTAT_L0_BUSY] = late;
@@ -536,12 +532,6 @@ module tb_ctrl_model #(
 
     if (ack_valid) slot[ack.slot].state = FREE;
 
-    // record buffer pop, then the L0
-    if (exp_trig_wr_valid && trig_wr_ready) begin
-      trig_wr_t sent;
-      sent = records.pop_front();
-      slot[sent.slot].record_wait = 0;
-    end
     if (take) begin
       slot[take_slot].state = WAIT_L1;
       slot[take_slot].evt = p_msg.evt;
@@ -553,7 +543,6 @@ module tb_ctrl_model #(
       slot[take_slot].decided = 0;
       slot[take_slot].rejected = 0;
       slot[take_slot].link_late = 0;
-      slot[take_slot].record_wait = 1;
       slot[take_slot].claim = claim;
     end
 
@@ -612,6 +601,8 @@ module tb_ctrl_model #(
     log_valid = taken || send_timeout;
     log = log_valid ? report : '0;
     log_msg = log_valid ? report_msg : '0;
+    trig_wr_valid = take;
+    trig_wr = take ? record : '0;
     events = events_next;
 
     if (!ctl.run_en) prev_valid = 0;
