@@ -133,8 +133,10 @@ module tev_link_parse #(
   // HEADER CHECK
   // The header bunch counter is mapped back by the link offset and compared with the
   // trigger's. For counters below orbit_len this equals the forward rule
-  // (trigger + offset, reduced once by orbit_len) and needs one subtractor.
+  // (trigger + offset, reduced once by orbit_len). The subtraction borrows exactly
+  // when the forward sum wrapped, and the orbit length is then added back.
   bc_cnt_t        bunch_word;
+  logic    [12:0] bunch_diff;
   bc_cnt_t        bunch_back;
   logic           bunch_ok;
   logic    [23:0] header_evt;
@@ -149,8 +151,8 @@ module tev_link_parse #(
 
   assign bunch_word = in_data[11:0];
   assign bunch_ok = in_data[15:12] == 4'h0 && bunch_word < orbit_len;
-  assign bunch_back = (bunch_word >= bc_offset) ? bunch_word - bc_offset
-                                                : bunch_word + (orbit_len - bc_offset);
+  assign bunch_diff = {1'b0, bunch_word} - {1'b0, bc_offset};
+  assign bunch_back = bunch_diff[11:0] + (bunch_diff[12] ? orbit_len : '0);
 
   assign header_evt = {header_evt_high, header_evt_low};
   assign check_bc = (state == StHeader2) ? bunch_back : header_bc_back;
@@ -419,13 +421,15 @@ module tev_link_parse #(
             stray_add = stray_add + 5'(word_counted);
             state_next = StOut;
           end else if (state == StBody) begin
+            // A rejected event is the only case in which the check has just cleared
+            // the length, so the stored length is used here.
             if (word_payload && base_storing && !exp.rejected) begin
-              if (sec_len_next == cap) begin
+              if (sec_len == cap) begin
                 sec_flags_next[FLAG_TRUNCATED] = 1'b1;
                 storing_next = 1'b0;
               end else begin
                 word_valid   = 1'b1;
-                sec_len_next = sec_len_next + 1'b1;
+                sec_len_next = sec_len + 1'b1;
                 sec_crc_next = crc_step;
                 if (in_code_err) begin
                   sec_flags_next[FLAG_CODE_ERR] = 1'b1;
@@ -552,17 +556,44 @@ module tev_link_parse #(
 
   always_ff @(posedge clk) begin
     sec_crc <= sec_crc_next;
-    if (capture_header) begin
-      header_evt_high <= in_data[7:0];
-      header_high_ok  <= in_data[11:8] == 4'h0;
-    end
-    if (capture_evt_low) begin
-      header_evt_low <= in_data;
-    end
-    if (capture_bc) begin
-      header_bc_back <= bunch_back;
-      header_bc_ok   <= bunch_ok;
-    end
+  end
+
+  // HEADER FIELDS
+  // Each field is clocked only when its word is captured.
+  logic header_clk;
+  logic evt_low_clk;
+  logic bc_clk;
+
+  tev_clock_gate u_header_gate (
+      .clk      (clk),
+      .enable   (capture_header),
+      .gated_clk(header_clk)
+  );
+
+  tev_clock_gate u_evt_low_gate (
+      .clk      (clk),
+      .enable   (capture_evt_low),
+      .gated_clk(evt_low_clk)
+  );
+
+  tev_clock_gate u_bc_gate (
+      .clk      (clk),
+      .enable   (capture_bc),
+      .gated_clk(bc_clk)
+  );
+
+  always_ff @(posedge header_clk) begin
+    header_evt_high <= in_data[7:0];
+    header_high_ok  <= in_data[11:8] == 4'h0;
+  end
+
+  always_ff @(posedge evt_low_clk) begin
+    header_evt_low <= in_data;
+  end
+
+  always_ff @(posedge bc_clk) begin
+    header_bc_back <= bunch_back;
+    header_bc_ok   <= bunch_ok;
   end
 
   // ASSERTIONS

@@ -49,7 +49,7 @@ module tev_link_store #(
   localparam int unsigned SecLinesWidth = $clog2(TevCfgDefault.MaxCapWords / WordsPerLine + 1);
   localparam int unsigned SpareWidth = $clog2(Cfg.SparePages + 1);
   localparam int unsigned RecordDepth = Cfg.NumSlots;
-  localparam int unsigned DataDepth = 4;  // closes with data waiting at once
+  localparam int unsigned DataDepth = RecordDepth;  // closes with data waiting at once
   localparam int unsigned DataPtrWidth = $clog2(DataDepth);
   localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
   localparam int unsigned PageShift = $clog2(WordsPerPage);
@@ -113,14 +113,29 @@ module tev_link_store #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (word_valid) begin
-      if (assembly_count == '0 || assembly_push) begin
-        assembly_word[0] <= word_data;
-      end else begin
-        assembly_word[assembly_count[LaneWidth-2:0]] <= word_data;
-      end
+  // Each lane is clocked only when it takes a word.
+  logic [LaneWidth-2:0] assembly_lane;
+
+  assign assembly_lane = (assembly_count == '0 || assembly_push) ? '0
+                                                                  : assembly_count[LaneWidth-2:0];
+
+  for (genvar lane = 0; lane < WordsPerLine; lane++) begin : g_assembly_lane
+    localparam logic [LaneWidth-2:0] Index = (LaneWidth - 1)'(lane);
+    logic lane_clk;
+
+    tev_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (word_valid && assembly_lane == Index),
+        .gated_clk(lane_clk)
+    );
+
+    link_word_t lane_word;
+
+    always_ff @(posedge lane_clk) begin
+      lane_word <= word_data;
     end
+
+    assign assembly_word[lane] = lane_word;
   end
 
   // LINE FIFO
@@ -128,7 +143,7 @@ module tev_link_store #(
   logic        head_taken;
   line_entry_t head;
 
-  tev_fifo #(
+  tev_gated_fifo #(
       .Depth (Cfg.LineFifoDepth),
       .data_t(line_entry_t)
   ) u_line_fifo (
@@ -209,18 +224,12 @@ module tev_link_store #(
     if (!rst_n) begin
       sec_active   <= 1'b0;
       sec_lines    <= '0;
-      current_page <= '0;
-      first_page   <= '0;
       next_pending <= 1'b0;
     end else begin
       if (line_accept) begin
-        if (needs_spare) begin
-          current_page <= spare_page[0];
-        end
         if (head.first) begin
           sec_active <= 1'b1;
           sec_lines  <= SecLinesWidth'(1);
-          first_page <= spare_page[0];
         end else begin
           sec_lines <= sec_lines + 1'b1;
         end
@@ -235,18 +244,57 @@ module tev_link_store #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (line_accept && crossing) begin
-      previous_page <= current_page;
+  // PAGE REGISTERS
+  // Each is clocked only when it takes a page.
+  logic current_clk;
+  logic first_clk;
+  logic previous_clk;
+
+  tev_clock_gate u_current_gate (
+      .clk      (clk),
+      .enable   (spare_take),
+      .gated_clk(current_clk)
+  );
+
+  tev_clock_gate u_first_gate (
+      .clk      (clk),
+      .enable   (line_accept && head.first),
+      .gated_clk(first_clk)
+  );
+
+  tev_clock_gate u_previous_gate (
+      .clk      (clk),
+      .enable   (line_accept && crossing),
+      .gated_clk(previous_clk)
+  );
+
+  always_ff @(posedge current_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_page <= '0;
+    end else begin
+      current_page <= spare_page[0];
     end
+  end
+
+  always_ff @(posedge first_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_page <= '0;
+    end else begin
+      first_page <= spare_page[0];
+    end
+  end
+
+  always_ff @(posedge previous_clk) begin
+    previous_page <= current_page;
   end
 
   // CLOSE RECORDS
   // Every close of the link keeps its order in the record FIFO. A record names a
   // distinct slot of the event queue, so NumSlots entries never overflow. Only a close
-  // with data needs length, CRC and first page, which wait in a shorter FIFO: from
+  // with data needs length, CRC and first page, which wait in a second FIFO: from
   // tail to mid for the last line and chain write of the section, from mid to head
-  // for the descriptor store.
+  // for the descriptor store. The descriptor store gives no service rate that would
+  // bound these below the record count, so both FIFOs have NumSlots entries.
   typedef struct packed {
     slot_t      slot;
     sec_flags_t flags;
@@ -271,7 +319,7 @@ module tev_link_store #(
   assign record_in.enabled  = close_enabled;
   assign record_in.has_data = close_data;
 
-  tev_fifo #(
+  tev_gated_fifo #(
       .Depth (RecordDepth),
       .data_t(close_rec_t)
   ) u_record_fifo (
@@ -285,6 +333,11 @@ module tev_link_store #(
       .out_data (record),
       .level    (record_level)
   );
+
+  // The data pointers wrap by overflow.
+  if (DataDepth != 1 << DataPtrWidth) begin : g_depth_check
+    $error("tev_link_store: NumSlots must be a power of two");
+  end
 
   sec_len_t                        data_len_q                                   [DataDepth];
   crc_t                            data_crc_q                                   [DataDepth];
@@ -335,14 +388,41 @@ module tev_link_store #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (data_valid) begin
-      data_len_q[data_tail] <= data_len;
-      data_crc_q[data_tail] <= data_crc;
+  // Length and CRC are written at the tail, the first page at mid, each entry
+  // through its own clock gates.
+  for (genvar entry = 0; entry < DataDepth; entry++) begin : g_data_entry
+    localparam logic [DataPtrWidth-1:0] Index = DataPtrWidth'(entry);
+    logic tail_clk;
+    logic mid_clk;
+
+    tev_clock_gate u_tail_gate (
+        .clk      (clk),
+        .enable   (data_valid && data_tail == Index),
+        .gated_clk(tail_clk)
+    );
+
+    tev_clock_gate u_mid_gate (
+        .clk      (clk),
+        .enable   (sec_complete && data_mid == Index),
+        .gated_clk(mid_clk)
+    );
+
+    sec_len_t entry_len;
+    crc_t     entry_crc;
+    page_t    entry_page;
+
+    always_ff @(posedge tail_clk) begin
+      entry_len <= data_len;
+      entry_crc <= data_crc;
     end
-    if (sec_complete) begin
-      data_page_q[data_mid] <= first_page;
+
+    always_ff @(posedge mid_clk) begin
+      entry_page <= first_page;
     end
+
+    assign data_len_q[entry]  = entry_len;
+    assign data_crc_q[entry]  = entry_crc;
+    assign data_page_q[entry] = entry_page;
   end
 
   // CLOSE OUTPUT
@@ -388,8 +468,7 @@ module tev_link_store #(
   assert property (!(word_valid && close_push && close_data))
   else $error("tev_link_store: word and close with data in one cycle");
 
-  // No close is ever dropped: the record FIFO has room for every slot, and the data
-  // FIFO for the closes with data that can wait at once.
+  // No close is ever dropped: both FIFOs have room for every slot.
   assert property (close_push |-> record_in_ready)
   else $error("tev_link_store: close record dropped");
 

@@ -1,6 +1,8 @@
 rtl/tev_pkg.sv
 rtl/common/tev_crc_pkg.sv
+rtl/common/tev_clock_gate.sv
 rtl/common/tev_fifo.sv
+rtl/common/tev_gated_fifo.sv
 rtl/common/tev_ram_sp.sv
 rtl/tev_pattern_lane.sv
 rtl/tev_link_parse.sv

@@ -1012,6 +1012,24 @@ module tb_link_rx;
     end
   endtask
 
+  // Eight one-word sections at a time, each closed by the next HEADER, so closes with
+  // data come every four cycles, against a store that takes a close only after it has
+  // waited eight cycles. All eight closes with data of a group wait at once.
+  task automatic build_close_burst();
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 0;
+    cfg_desc_wait_max = 8;
+    define_events(32, 0);
+    for (int unsigned group = 0; group < 4; group++) begin
+      push_item(ItemWaitQueued, group * 8 + 7);
+      for (int unsigned index = group * 8; index < group * 8 + 8; index++) begin
+        push_header(index);
+        push_payload(1, 0);
+      end
+      push_end();
+    end
+  endtask
+
   // Full-rate sections against write stalls of up to 16 cycles, about what the line
   // FIFO and the assembly register cover.
   task automatic build_mem_stall();
@@ -1153,6 +1171,7 @@ module tb_link_rx;
       "random_tight": build_random_tight();
       "link_reset": build_link_reset();
       "back_to_back": build_back_to_back();
+      "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
       "random": build_random();

@@ -1,0 +1,3 @@
+rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_fifo.sv
+dv/link_rx/tb_clock_gate.sv

@@ -1,0 +1,107 @@
+// Flop FIFO with valid/ready on both sides and one clock gate per entry.
+module tev_gated_fifo #(
+    parameter int unsigned Depth = 4,
+    parameter type data_t = logic [7:0],
+    localparam int unsigned LevelWidth = $clog2(Depth + 1)
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    output logic                   in_ready,
+    input  data_t                  in_data,
+    output logic                   out_valid,
+    input  logic                   out_ready,
+    output data_t                  out_data,
+    output logic  [LevelWidth-1:0] level
+);
+
+  // An entry is clocked only in the cycle it is written, so its flops need no
+  // write-enable multiplexer. As in tev_fifo, a full FIFO does not accept a word in
+  // the cycle it sends one.
+
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam logic [PtrWidth-1:0] LastEntry = PtrWidth'(Depth - 1);
+
+  data_t                  entries   [Depth];
+  logic  [  PtrWidth-1:0] read_ptr;
+  logic  [  PtrWidth-1:0] write_ptr;
+  logic  [LevelWidth-1:0] count;
+  logic                   push;
+  logic                   pop;
+
+  assign in_ready  = count != LevelWidth'(Depth);
+  assign out_valid = count != '0;
+  assign out_data  = entries[read_ptr];
+  assign level     = count;
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+
+  // STORAGE
+  for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+    localparam logic [PtrWidth-1:0] Index = PtrWidth'(entry);
+    logic entry_clk;
+
+    tev_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (push && write_ptr == Index),
+        .gated_clk(entry_clk)
+    );
+
+    data_t entry_data;
+
+    always_ff @(posedge entry_clk) begin
+      entry_data <= in_data;
+    end
+
+    assign entries[entry] = entry_data;
+  end
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr  <= '0;
+      write_ptr <= '0;
+      count     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr <= (write_ptr == LastEntry) ? '0 : write_ptr + 1'b1;
+      end
+      if (pop) begin
+        read_ptr <= (read_ptr == LastEntry) ? '0 : read_ptr + 1'b1;
+      end
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  int unsigned ptr_sum;
+  assign ptr_sum = 32'(read_ptr) + 32'(count);
+
+  assert property (32'(write_ptr) == ((ptr_sum >= Depth) ? ptr_sum - Depth : ptr_sum))
+  else $error("tev_gated_fifo: pointers and count disagree");
+
+  assert property (32'(count) <= Depth)
+  else $error("tev_gated_fifo: overflow");
+
+  assert property (pop |-> count != '0)
+  else $error("tev_gated_fifo: underflow");
+
+  assert property (in_valid && !in_ready |=> in_valid && $stable(in_data))
+  else $error("tev_gated_fifo: input dropped or changed before it was accepted");
+
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
+  else $error("tev_gated_fifo: output dropped or changed before it was taken");
+
+  // The entry written in a cycle holds the pushed word from the next cycle on.
+  assert property (push |=> entries[$past(write_ptr)] == $past(in_data))
+  else $error("tev_gated_fifo: pushed word not stored");
+
+endmodule
