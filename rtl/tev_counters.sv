@@ -4,7 +4,11 @@ module tev_counters #(
     parameter int unsigned CountWidth = 32,  // wrapping counters
     parameter int unsigned SaturatingWidth = 16,  // violation and link counters
     localparam int unsigned TimeWidth = 16,  // acquisition and readout times
-    localparam int unsigned LinkEvents = $bits(tev_pkg::link_ev_t)
+    localparam int unsigned LinkEvents = $bits(tev_pkg::link_ev_t),
+    // link counters first, then the violation counters of codes 1 to BAD_TYPE
+    localparam int unsigned NumRamCounters =
+        Cfg.NumLinks * LinkEvents + 32'(tev_pkg::VIOL_BAD_TYPE),
+    localparam int unsigned CounterIndexWidth = $clog2(NumRamCounters)
 ) (
     input logic clk,
     // rst_n also disables the assertions, which Verilator counts as a synchronous use
@@ -29,8 +33,10 @@ module tev_counters #(
     output logic [TimeWidth-1:0] acq_max,
     output logic [TimeWidth-1:0] rdo_last,
     output logic [TimeWidth-1:0] rdo_max,
-    output logic [SaturatingWidth-1:0] viol_count[tev_pkg::NumViolCodes],
-    output logic [SaturatingWidth-1:0] link_err[Cfg.NumLinks][LinkEvents]
+    // read in the setup phase and answered in the next cycle
+    input logic count_read,
+    input logic [CounterIndexWidth-1:0] count_read_index,
+    output logic [SaturatingWidth-1:0] count_read_value
 );
 
   // A clear wins over an increment or a capture in the same cycle, so a counter
@@ -103,43 +109,125 @@ module tev_counters #(
   end
 
   // SATURATING COUNTERS
-  // Violation counters come first, then link l counter k at NumViolCodes + 8l + k.
-  // Stray and code-error words can count in every cycle on every link, so each
-  // counter has its own incrementer.
-  localparam int unsigned NumSaturating = tev_pkg::NumViolCodes + NumLinkCounters;
+  // Link counter l * LinkEvents + k and the violation counter of code c live in RAM
+  // words, the latter at NumLinkCounters + c - 1. Every counter also has a
+  // pending count of the increments not yet in the RAM, and a sweep adds the pending
+  // count of one counter to its word in two cycles, a read and a write, visiting the
+  // counters in turn. A counter reads as its word plus its pending count.
+  //
+  // A clear empties the pending counts and restarts the sweep at counter 0. Words at
+  // or past the sweep index have not been written since the clear (or since reset)
+  // and count as zero until the sweep reaches them, so the clear takes one cycle and
+  // the RAM needs no clearing.
+  //
+  // An APB read takes the RAM port in its setup phase and the pending multiplexer in
+  // the cycle after it. A sweep write that meets the read is done again from its own
+  // read, so no sweep write falls in the cycle after an APB read. With at most one
+  // read in three cycles a sweep takes at most 3 * 109 + 3 cycles, so a pending
+  // count stays below 512.
+  localparam int unsigned PendingWidth = 9;
+  localparam int unsigned RamWords = 256;
+  localparam int unsigned RamAddrWidth = $clog2(RamWords);
 
-  logic        [NumSaturating-1:0] saturating_increment;
-  saturating_t [NumSaturating-1:0] saturating_count;
+  typedef logic [CounterIndexWidth-1:0] counter_index_t;
+  typedef logic [PendingWidth-1:0] pending_t;
 
-  for (genvar code = 0; code < tev_pkg::NumViolCodes; code++) begin : g_viol
-    localparam bit Used = code > int'(tev_pkg::VIOL_NONE) && code <= int'(tev_pkg::VIOL_BAD_TYPE);
-    assign saturating_increment[code] = Used && viol_valid && viol_code == 4'(unsigned'(code));
-    assign viol_count[code] = saturating_count[code];
-  end
+  logic [NumRamCounters-1:0] count_increment;
+  pending_t [NumRamCounters-1:0] pending;
+  counter_index_t sweep_index;
+  logic sweep_loaded;  // the RAM output holds the word at sweep_index
+  logic all_fresh;  // every word was written since the clear
+  logic read_answer;  // the cycle after a count_read
+  counter_index_t read_index;
+  logic sweep_read;
+  logic sweep_write;
+  counter_index_t select_index;
+  pending_t select_pending;
+  logic select_fresh;
+  saturating_t ram_rdata;
+  saturating_t select_base;
+  logic [SaturatingWidth:0] select_sum;
+  saturating_t select_count;
 
   for (genvar link = 0; link < Cfg.NumLinks; link++) begin : g_link
     for (genvar kind = 0; kind < LinkEvents; kind++) begin : g_kind
-      localparam int unsigned Index = tev_pkg::NumViolCodes + link * LinkEvents + kind;
-      assign saturating_increment[Index] = link_ev[link][kind];
-      assign link_err[link][kind] = saturating_count[Index];
+      assign count_increment[link*LinkEvents+kind] = link_ev[link][kind];
     end
   end
 
-  // Code 0 is no violation and codes past BAD_TYPE are never reported, so their
-  // counters read zero without flops.
-  for (genvar index = 0; index < NumSaturating; index++) begin : g_saturating
-    if (index == int'(tev_pkg::VIOL_NONE)
-        || (index > int'(tev_pkg::VIOL_BAD_TYPE) && index < tev_pkg::NumViolCodes)) begin : g_unused
-      assign saturating_count[index] = '0;
-    end else begin : g_count
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          saturating_count[index] <= '0;
-        end else if (clear) begin
-          saturating_count[index] <= '0;
-        end else if (saturating_increment[index] && saturating_count[index] != SaturatingMax) begin
-          saturating_count[index] <= saturating_count[index] + 1'b1;
+  for (genvar code = 1; code <= int'(tev_pkg::VIOL_BAD_TYPE); code++) begin : g_viol
+    assign count_increment[NumLinkCounters+code-1] = viol_valid && viol_code == 4'(unsigned'(code));
+  end
+
+  // RAM PORT
+  assign sweep_read  = !count_read && !sweep_loaded;
+  assign sweep_write = !count_read && sweep_loaded && !clear;
+
+  tev_ram_sp #(
+      .Words(RamWords),
+      .Width(SaturatingWidth)
+  ) u_ram (
+      .clk  (clk),
+      .en   (count_read || sweep_read || sweep_write),
+      .we   (sweep_write),
+      .addr (RamAddrWidth'(count_read ? count_read_index : sweep_index)),
+      .wdata(select_count),
+      .wmask('1),
+      .rdata(ram_rdata)
+  );
+
+  // COUNT OF ONE COUNTER
+  // The read and the sweep write share the pending multiplexer and the adder.
+  assign select_index = read_answer ? read_index : sweep_index;
+  assign select_pending = pending[select_index];
+  assign select_fresh = all_fresh || select_index < sweep_index;
+  assign select_base = select_fresh ? ram_rdata : '0;
+  assign select_sum = (SaturatingWidth + 1)'(select_base) + (SaturatingWidth + 1)'(select_pending);
+  assign select_count = select_sum[SaturatingWidth] ? SaturatingMax : select_sum[SaturatingWidth-1:0];
+  assign count_read_value = select_count;
+
+  // SWEEP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_index  <= '0;
+      sweep_loaded <= 1'b0;
+      all_fresh    <= 1'b0;
+      read_answer  <= 1'b0;
+      read_index   <= '0;
+    end else begin
+      read_answer <= count_read;
+      if (count_read) begin
+        read_index <= count_read_index;
+      end
+      if (clear) begin
+        sweep_index  <= '0;
+        sweep_loaded <= 1'b0;
+        all_fresh    <= 1'b0;
+      end else if (sweep_write) begin
+        sweep_loaded <= 1'b0;
+        if (sweep_index == counter_index_t'(NumRamCounters - 1)) begin
+          sweep_index <= '0;
+          all_fresh   <= 1'b1;
+        end else begin
+          sweep_index <= sweep_index + 1'b1;
         end
+      end else begin
+        sweep_loaded <= sweep_read;
+      end
+    end
+  end
+
+  // PENDING COUNTS
+  for (genvar index = 0; index < NumRamCounters; index++) begin : g_pending
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending[index] <= '0;
+      end else if (clear) begin
+        pending[index] <= '0;
+      end else if (sweep_write && sweep_index == counter_index_t'(index)) begin
+        pending[index] <= pending_t'(count_increment[index]);
+      end else if (count_increment[index]) begin
+        pending[index] <= pending[index] + 1'b1;
       end
     end
   end
@@ -159,15 +247,11 @@ module tev_counters #(
   logic counting;
   assign counting = rst_n && !clear;
 
-  // Verible splits each $past call of a property body over three lines, so the two
-  // properties are kept out of formatting.
+  // Verible splits each $past call of a property body over three lines, so the
+  // property is kept out of formatting.
   // verilog_format: off
-  property wrapping_step(count, increment);
-    $past(counting) |-> count == $past(count) + count_t'($past(increment));
-  endproperty
-
-  property saturating_step(count, increment);
-    $past(counting) |-> count == saturated($past(count), $past(increment));
+  property wrapping_step(count, step);
+    $past(counting) |-> count == $past(count) + count_t'($past(step));
   endproperty
   // verilog_format: on
 
@@ -176,13 +260,41 @@ module tev_counters #(
     else $error("tev_counters: wrapping counter %0d stepped wrongly", index);
   end
 
-  for (genvar index = 0; index < NumSaturating; index++) begin : g_saturating_check
-    assert property (saturating_step(saturating_count[index], saturating_increment[index]))
-    else $error("tev_counters: saturating counter %0d wrapped or stepped wrongly", index);
+  assert property ($past(clear) |-> wrapping_count == '0 && pending == '0)
+  else $error("tev_counters: counters not cleared");
+
+  assert property (read_answer |-> !sweep_loaded)
+  else $error("tev_counters: sweep write in the cycle after a read");
+
+  assert property (!(count_read && read_answer))
+  else $error("tev_counters: link reads closer than three cycles");
+
+  for (genvar index = 0; index < NumRamCounters; index++) begin : g_pending_check
+    assert property (pending[index] != '1)
+    else $error("tev_counters: pending count of counter %0d full", index);
   end
 
-  assert property ($past(clear) |-> wrapping_count == '0 && saturating_count == '0)
-  else $error("tev_counters: counters not cleared");
+  // Every read answer is checked against plain saturating counters.
+  saturating_t shadow[NumRamCounters];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= '{default: '0};
+    end else begin
+      for (int unsigned index = 0; index < NumRamCounters; index++) begin
+        shadow[index] <= clear ? '0 : saturated(shadow[index], count_increment[index]);
+      end
+    end
+  end
+
+  assert property (read_answer |-> count_read_value == shadow[read_index])
+  else
+    $error(
+        "tev_counters: counter %0d read %0d, counted %0d",
+        read_index,
+        count_read_value,
+        shadow[read_index]
+    );
 `endif
 
 endmodule

@@ -47,8 +47,9 @@ module tev_regs #(
   localparam int unsigned CountWidth = 32;  // wrapping counters
   localparam int unsigned SaturatingWidth = 16;  // violation and link counters
   localparam int unsigned LinkEvents = $bits(link_ev_t);
-  localparam int unsigned LinkErrShift = 5;  // 32 bytes per link in LINK_ERR
   localparam int unsigned NumLinks = Cfg.NumLinks;
+  localparam int unsigned NumLinkCounters = NumLinks * LinkEvents;
+  localparam int unsigned CounterIndexWidth = $clog2(NumLinkCounters + 32'(VIOL_BAD_TYPE));
 
   typedef logic [ApbAddrWidth-1:0] addr_t;
   typedef logic [DataWidth-1:0] data_t;
@@ -97,8 +98,8 @@ module tev_regs #(
   localparam int unsigned PatternWindowWords = 'hC00;
 
   // FIXED VALUES
-  localparam data_t IdValue = 32'h5445_5642;
-  localparam data_t VersionValue = 32'h0001_0000;
+  localparam data_t IdValue = 32'h5445_5642;  // ASCII TEVB
+  localparam data_t VersionValue = 32'h0001_0000;  // version 1.0
 
   // FIELDS
   localparam int unsigned CtrlRunEn = 0;
@@ -111,6 +112,8 @@ module tev_regs #(
   localparam int unsigned WindowMaxLsb = 16;
   localparam int unsigned ReservePageLsb = 16;
   localparam int unsigned HalfWidth = 16;
+  localparam int unsigned FsmBits = $bits(tev_fsm_t);
+  localparam int unsigned SnapshotWords = (FsmBits + DataWidth - 1) / DataWidth;
 
   typedef enum int unsigned {
     IRQ_VIOLATION          = 0,
@@ -151,6 +154,184 @@ module tev_regs #(
     return addr >= base && addr < base + addr_t'(WordBytes * words);
   endfunction
 
+  // REGISTER CODES
+  typedef logic [5:0] reg_code_t;
+
+  localparam reg_code_t RegNone = 6'd0;
+  localparam reg_code_t RegId = 6'd1;
+  localparam reg_code_t RegVersion = 6'd2;
+  localparam reg_code_t RegCtrl = 6'd3;
+  localparam reg_code_t RegCmd = 6'd4;
+  localparam reg_code_t RegLinkReset = 6'd5;
+  localparam reg_code_t RegLinkEn = 6'd6;
+  localparam reg_code_t RegOrbitLen = 6'd7;
+  localparam reg_code_t RegL1Window = 6'd8;
+  localparam reg_code_t RegL1Timeout = 6'd9;
+  localparam reg_code_t RegL2Window = 6'd10;
+  localparam reg_code_t RegL2Timeout = 6'd11;
+  localparam reg_code_t RegLinkTimeout = 6'd12;
+  localparam reg_code_t RegReactionTime = 6'd13;
+  localparam reg_code_t RegReserve = 6'd14;
+  localparam reg_code_t RegHaltMask = 6'd15;
+  localparam reg_code_t RegStatus = 6'd16;
+  localparam reg_code_t RegSlots = 6'd17;
+  localparam reg_code_t RegPages = 6'd18;
+  localparam reg_code_t RegIrqStatus = 6'd19;
+  localparam reg_code_t RegIrqEnable = 6'd20;
+  localparam reg_code_t RegDtTotal = 6'd21;
+  localparam reg_code_t RegDtCause = 6'd22;
+  localparam reg_code_t RegRunCycles = 6'd23;
+  localparam reg_code_t RegL0WhileBusy = 6'd24;
+  localparam reg_code_t RegAcqLast = 6'd25;
+  localparam reg_code_t RegAcqMax = 6'd26;
+  localparam reg_code_t RegRdoLast = 6'd27;
+  localparam reg_code_t RegRdoMax = 6'd28;
+  localparam reg_code_t RegEventsRead = 6'd29;
+  localparam reg_code_t RegEventsDiscarded = 6'd30;
+  localparam reg_code_t RegSnapshot = 6'd31;
+  localparam reg_code_t RegSnapStatus = 6'd32;
+  localparam reg_code_t RegViolCount = 6'd33;
+  localparam reg_code_t RegLinkCap = 6'd34;
+  localparam reg_code_t RegBcOffset = 6'd35;
+  localparam reg_code_t RegInjCtrl = 6'd36;
+  localparam reg_code_t RegLinkErr = 6'd37;
+  localparam reg_code_t RegLog = 6'd38;
+  localparam reg_code_t RegPattern = 6'd39;
+
+  typedef logic [WinAddrWidth-1:0] offset_t;  // words from the base of the register or window
+
+  typedef struct packed {
+    reg_code_t target;
+    offset_t   offset;
+  } decode_t;
+
+  function automatic decode_t offset_in(reg_code_t code, addr_t addr, addr_t base);
+    decode_t result;
+    result.target = code;
+    result.offset = offset_t'((addr - base) >> 2);
+    return result;
+  endfunction
+
+  function automatic decode_t decode(addr_t addr);
+    decode_t result;
+    result = '{target: RegNone, offset: '0};
+    if (addr[1:0] != 2'b00) begin
+      result.target = RegNone;
+    end else if (in_window(addr, AddrLogWindow, LogWindowWords)) begin
+      result = offset_in(RegLog, addr, AddrLogWindow);
+    end else if (in_window(addr, AddrPatternWindow, PatternWindowWords)) begin
+      result = offset_in(RegPattern, addr, AddrPatternWindow);
+    end else if (in_window(addr, AddrSnapshot, SnapshotWords)) begin
+      result = offset_in(RegSnapshot, addr, AddrSnapshot);
+    end else if (in_window(addr, AddrInjCtrl, NumLinks)) begin
+      result = offset_in(RegInjCtrl, addr, AddrInjCtrl);
+    end else if (in_window(addr, AddrDtCause, NumBusyCauses)) begin
+      result = offset_in(RegDtCause, addr, AddrDtCause);
+    end else if (in_window(addr, AddrViolCount, NumViolCodes)) begin
+      result = offset_in(RegViolCount, addr, AddrViolCount);
+    end else if (in_window(addr, AddrLinkCap, NumLinks)) begin
+      result = offset_in(RegLinkCap, addr, AddrLinkCap);
+    end else if (in_window(addr, AddrBcOffset, NumLinks)) begin
+      result = offset_in(RegBcOffset, addr, AddrBcOffset);
+    end else if (in_window(addr, AddrLinkErr, NumLinks * LinkEvents)) begin
+      result = offset_in(RegLinkErr, addr, AddrLinkErr);
+    end else begin
+      case (addr)
+        AddrId: result.target = RegId;
+        AddrVersion: result.target = RegVersion;
+        AddrCtrl: result.target = RegCtrl;
+        AddrCmd: result.target = RegCmd;
+        AddrLinkReset: result.target = RegLinkReset;
+        AddrLinkEn: result.target = RegLinkEn;
+        AddrOrbitLen: result.target = RegOrbitLen;
+        AddrL1Window: result.target = RegL1Window;
+        AddrL1Timeout: result.target = RegL1Timeout;
+        AddrL2Window: result.target = RegL2Window;
+        AddrL2Timeout: result.target = RegL2Timeout;
+        AddrLinkTimeout: result.target = RegLinkTimeout;
+        AddrReactionTime: result.target = RegReactionTime;
+        AddrReserve: result.target = RegReserve;
+        AddrHaltMask: result.target = RegHaltMask;
+        AddrStatus: result.target = RegStatus;
+        AddrSlots: result.target = RegSlots;
+        AddrPages: result.target = RegPages;
+        AddrIrqStatus: result.target = RegIrqStatus;
+        AddrIrqEnable: result.target = RegIrqEnable;
+        AddrDtTotal: result.target = RegDtTotal;
+        AddrRunCycles: result.target = RegRunCycles;
+        AddrL0WhileBusy: result.target = RegL0WhileBusy;
+        AddrAcqLast: result.target = RegAcqLast;
+        AddrAcqMax: result.target = RegAcqMax;
+        AddrRdoLast: result.target = RegRdoLast;
+        AddrRdoMax: result.target = RegRdoMax;
+        AddrEventsRead: result.target = RegEventsRead;
+        AddrEventsDiscarded: result.target = RegEventsDiscarded;
+        AddrSnapStatus: result.target = RegSnapStatus;
+        default: result.target = RegNone;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // SETUP PHASE
+  // The address is decoded from the APB inputs in the setup phase and only the
+  // register code and word offset are kept, so the access phase starts from a few
+  // flops with a small load.
+  decode_t setup_decode;
+  reg_code_t    target;
+  offset_t offset;
+  data_t   write_data;
+  logic    write_q;
+  logic    full_strobe;
+
+  assign setup_decode = decode(apb_req.paddr);
+
+  // A transfer whose setup phase fell in reset is decoded in its first access cycle,
+  // in which PREADY is still low, and then goes on as if that cycle were its setup.
+  logic ready;
+  logic decode_load;
+
+  assign decode_load = apb_req.psel && (!apb_req.penable || !ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      ready <= 1'b1;
+    end
+  end
+
+  // The link and violation counters live in a RAM, which is read in the setup phase,
+  // so their reads have the timing of every other register.
+  typedef logic [CounterIndexWidth-1:0] counter_index_t;
+
+  logic           count_read;
+  counter_index_t count_read_index;
+
+  assign count_read = decode_load && !apb_req.pwrite
+                   && (setup_decode.target == RegLinkErr || (setup_decode.target == RegViolCount
+                   && setup_decode.offset != offset_t'(VIOL_NONE)
+                   && setup_decode.offset <= offset_t'(VIOL_BAD_TYPE)));
+  assign count_read_index = setup_decode.target == RegLinkErr
+                          ? counter_index_t'(setup_decode.offset)
+                          : counter_index_t'(NumLinkCounters + 32'(setup_decode.offset) - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target      <= RegNone;
+      offset      <= '0;
+      write_data  <= '0;
+      write_q     <= 1'b0;
+      full_strobe <= 1'b0;
+    end else if (decode_load) begin
+      target      <= setup_decode.target;
+      offset      <= setup_decode.offset;
+      write_data  <= apb_req.pwdata;
+      write_q     <= apb_req.pwrite;
+      full_strobe <= apb_req.pstrb == 4'b1111;
+    end
+  end
+
   // COUNTERS
   logic                       violation;
   logic [     CountWidth-1:0] busy_cycles;
@@ -163,8 +344,7 @@ module tev_regs #(
   logic [      HalfWidth-1:0] acq_max;
   logic [      HalfWidth-1:0] rdo_last;
   logic [      HalfWidth-1:0] rdo_max;
-  logic [SaturatingWidth-1:0] viol_count       [ NumViolCodes];
-  logic [SaturatingWidth-1:0] link_err         [     NumLinks] [LinkEvents];
+  logic [SaturatingWidth-1:0] count_read_value;
 
   assign violation = log_valid && log.code != VIOL_NONE;
 
@@ -193,69 +373,53 @@ module tev_regs #(
       .acq_max         (acq_max),
       .rdo_last        (rdo_last),
       .rdo_max         (rdo_max),
-      .viol_count      (viol_count),
-      .link_err        (link_err)
+      .count_read      (count_read),
+      .count_read_index(count_read_index),
+      .count_read_value(count_read_value)
   );
 
-  // DECODE
-  addr_t           address;
-  data_t           write_data;
-  logic      [2:0] cause_index;
-  link_id_t        link_err_link;
-  logic      [2:0] link_err_kind;
-  link_id_t        link_index;  // LINK_CAP and BC_OFFSET
-  irq_bits_t       irq_status;
-  irq_bits_t       irq_enable;
-  data_t           status_word;
-  data_t           pages_word;
-  data_t           read_data;
-  logic            mapped;
-  logic            read_only;
-  logic            locked_register;
-  logic            cap_register;
-  logic            bc_offset_register;
-  logic            inj_register;
-  logic            log_window;
-  logic            pattern_window;
-  logic      [2:0] snapshot_index;
+  // ACCESS PHASE DECODE
+  link_id_t  link_index;  // LINK_CAP, BC_OFFSET and INJ_CTRL
+  irq_bits_t irq_status;
+  irq_bits_t irq_enable;
+  data_t     status_word;
+  data_t     pages_word;
+  data_t     read_data;
+  logic      mapped;
+  logic      read_only;
+  logic      locked_register;
+  logic      window_target;
+  logic      log_window;
+
+  assign link_index = link_id_t'(offset);
+  assign mapped = target != RegNone;
+  assign log_window = target == RegLog;
+  assign window_target = target == RegLog || target == RegPattern;
+
+  always_comb begin
+    read_only = 1'b0;
+    locked_register = 1'b0;
+    case (target)
+      RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout,
+      RegLinkTimeout, RegLinkCap, RegBcOffset:
+      locked_register = 1'b1;
+      RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve,
+      RegHaltMask, RegIrqStatus, RegIrqEnable, RegInjCtrl, RegPattern, RegNone:
+      ;
+      default: read_only = 1'b1;
+    endcase
+  end
 
   // SNAPSHOT
-  localparam int unsigned FsmBits = $bits(tev_fsm_t);
-  localparam int unsigned SnapshotWords = (FsmBits + DataWidth - 1) / DataWidth;
+  localparam int unsigned SnapshotIndexWidth = $clog2(SnapshotWords);
 
   typedef data_t [SnapshotWords-1:0] snapshot_t;
 
-  snapshot_t       snapshot;
-  logic            snapshot_valid;
-  logic            snapshot_frozen;
+  snapshot_t snapshot;
+  logic      snapshot_valid;
+  logic      snapshot_frozen;
 
-  // The transfer is held from its setup phase on, so the access phase decodes flops
-  // and no path runs from the APB inputs to PRDATA, PREADY or PSLVERR.
-  logic            write_q;
-  logic      [3:0] strobe_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      address    <= '0;
-      write_data <= '0;
-      write_q    <= 1'b0;
-      strobe_q   <= '0;
-    end else if (apb_req.psel && !apb_req.penable) begin
-      address    <= apb_req.paddr;
-      write_data <= apb_req.pwdata;
-      write_q    <= apb_req.pwrite;
-      strobe_q   <= apb_req.pstrb;
-    end
-  end
-
-  assign cause_index = 3'((address - AddrDtCause) >> 2);
-  assign link_err_link = link_id_t'((address - AddrLinkErr) >> LinkErrShift);
-  assign link_err_kind = 3'((address - AddrLinkErr) >> 2);
-  assign link_index = address[2+:LinkIdWidth];
-  assign snapshot_index = 3'((address - AddrSnapshot) >> 2);
-  assign log_window = in_window(address, AddrLogWindow, LogWindowWords);
-  assign pattern_window = in_window(address, AddrPatternWindow, PatternWindowWords);
-
+  // READ MULTIPLEXER
   assign status_word = {
     4'h0,
     stat.link_reset_active,
@@ -275,121 +439,54 @@ module tev_regs #(
 
   always_comb begin
     read_data = '0;
-    mapped = 1'b1;
-    read_only = 1'b1;
-    locked_register = 1'b0;
-    cap_register = 1'b0;
-    bc_offset_register = 1'b0;
-    inj_register = 1'b0;
-    if (address[1:0] != 2'b00) begin
-      mapped = 1'b0;
-    end else if (log_window) begin
-      // every register of the log window is read-only
-    end else if (pattern_window) begin
-      read_only = 1'b0;
-    end else if (in_window(address, AddrSnapshot, SnapshotWords)) begin
-      read_data = snapshot[snapshot_index];
-    end else if (in_window(address, AddrInjCtrl, NumLinks)) begin
-      read_only = 1'b0;
-      inj_register = 1'b1;
-      read_data = DataWidth'(ctl.inj[link_index]);
-    end else if (in_window(address, AddrDtCause, NumBusyCauses)) begin
-      read_data = cause_cycles[cause_index];
-    end else if (in_window(address, AddrViolCount, NumViolCodes)) begin
-      read_data = DataWidth'(viol_count[address[5:2]]);
-    end else if (in_window(address, AddrLinkCap, NumLinks)) begin
-      read_only = 1'b0;
-      locked_register = 1'b1;
-      cap_register = 1'b1;
-      read_data = DataWidth'(ctl.cap[link_index]);
-    end else if (in_window(address, AddrBcOffset, NumLinks)) begin
-      read_only = 1'b0;
-      locked_register = 1'b1;
-      bc_offset_register = 1'b1;
-      read_data = DataWidth'(ctl.bc_offset[link_index]);
-    end else if (in_window(address, AddrLinkErr, NumLinks * LinkEvents)) begin
-      read_data = DataWidth'(link_err[link_err_link][link_err_kind]);
-    end else begin
-      case (address)
-        AddrId: read_data = IdValue;
-        AddrVersion: read_data = VersionValue;
-        AddrCtrl: begin
-          read_only = 1'b0;
-          read_data[CtrlRunEn] = ctl.run_en;
-          read_data[CtrlForceBusy] = ctl.force_busy;
+    case (target)
+      RegId: read_data = IdValue;
+      RegVersion: read_data = VersionValue;
+      RegCtrl: begin
+        read_data[CtrlRunEn] = ctl.run_en;
+        read_data[CtrlForceBusy] = ctl.force_busy;
+      end
+      RegLinkEn: read_data = DataWidth'(ctl.link_en);
+      RegOrbitLen: read_data = DataWidth'(ctl.orbit_len);
+      RegL1Window: read_data = {ctl.l1_win_max, ctl.l1_win_min};
+      RegL1Timeout: read_data = DataWidth'(ctl.l1_timeout);
+      RegL2Window: read_data = {ctl.l2_win_max, ctl.l2_win_min};
+      RegL2Timeout: read_data = DataWidth'(ctl.l2_timeout);
+      RegLinkTimeout: read_data = DataWidth'(ctl.link_timeout);
+      RegReactionTime: read_data = DataWidth'(ctl.reaction_time);
+      RegReserve: begin
+        read_data[ReservePageLsb+:PageCountWidth] = ctl.page_reserve;
+        read_data[0+:SlotWidth+1] = ctl.slot_reserve;
+      end
+      RegHaltMask: read_data = DataWidth'(ctl.halt_mask);
+      RegStatus: read_data = status_word;
+      RegSlots: read_data = DataWidth'(stat.free_slots);
+      RegPages: read_data = pages_word;
+      RegIrqStatus: read_data = DataWidth'(irq_status);
+      RegIrqEnable: read_data = DataWidth'(irq_enable);
+      RegDtTotal: read_data = busy_cycles;
+      RegDtCause: read_data = cause_cycles[offset[2:0]];
+      RegRunCycles: read_data = run_cycles;
+      RegL0WhileBusy: read_data = l0_while_busy;
+      RegAcqLast: read_data = DataWidth'(acq_last);
+      RegAcqMax: read_data = DataWidth'(acq_max);
+      RegRdoLast: read_data = DataWidth'(rdo_last);
+      RegRdoMax: read_data = DataWidth'(rdo_max);
+      RegEventsRead: read_data = events_read;
+      RegEventsDiscarded: read_data = events_discarded;
+      RegSnapshot: read_data = snapshot[offset[SnapshotIndexWidth-1:0]];
+      RegSnapStatus: read_data = DataWidth'({snapshot_frozen, snapshot_valid});
+      RegViolCount: begin
+        if (offset != offset_t'(VIOL_NONE) && offset <= offset_t'(VIOL_BAD_TYPE)) begin
+          read_data = DataWidth'(count_read_value);
         end
-        AddrCmd, AddrLinkReset: read_only = 1'b0;
-        AddrLinkEn: begin
-          read_only = 1'b0;
-          read_data = DataWidth'(ctl.link_en);
-        end
-        AddrOrbitLen: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = DataWidth'(ctl.orbit_len);
-        end
-        AddrL1Window: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = {ctl.l1_win_max, ctl.l1_win_min};
-        end
-        AddrL1Timeout: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = DataWidth'(ctl.l1_timeout);
-        end
-        AddrL2Window: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = {ctl.l2_win_max, ctl.l2_win_min};
-        end
-        AddrL2Timeout: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = DataWidth'(ctl.l2_timeout);
-        end
-        AddrLinkTimeout: begin
-          read_only = 1'b0;
-          locked_register = 1'b1;
-          read_data = DataWidth'(ctl.link_timeout);
-        end
-        AddrReactionTime: begin
-          read_only = 1'b0;
-          read_data = DataWidth'(ctl.reaction_time);
-        end
-        AddrReserve: begin
-          read_only = 1'b0;
-          read_data[ReservePageLsb+:PageCountWidth] = ctl.page_reserve;
-          read_data[0+:SlotWidth+1] = ctl.slot_reserve;
-        end
-        AddrHaltMask: begin
-          read_only = 1'b0;
-          read_data = DataWidth'(ctl.halt_mask);
-        end
-        AddrStatus: read_data = status_word;
-        AddrSlots: read_data = DataWidth'(stat.free_slots);
-        AddrPages: read_data = pages_word;
-        AddrIrqStatus: begin
-          read_only = 1'b0;
-          read_data = DataWidth'(irq_status);
-        end
-        AddrIrqEnable: begin
-          read_only = 1'b0;
-          read_data = DataWidth'(irq_enable);
-        end
-        AddrDtTotal: read_data = busy_cycles;
-        AddrRunCycles: read_data = run_cycles;
-        AddrL0WhileBusy: read_data = l0_while_busy;
-        AddrAcqLast: read_data = DataWidth'(acq_last);
-        AddrAcqMax: read_data = DataWidth'(acq_max);
-        AddrRdoLast: read_data = DataWidth'(rdo_last);
-        AddrRdoMax: read_data = DataWidth'(rdo_max);
-        AddrEventsRead: read_data = events_read;
-        AddrEventsDiscarded: read_data = events_discarded;
-        AddrSnapStatus: read_data = DataWidth'({snapshot_frozen, snapshot_valid});
-        default: mapped = 1'b0;
-      endcase
-    end
+      end
+      RegLinkCap: read_data = DataWidth'(ctl.cap[link_index]);
+      RegBcOffset: read_data = DataWidth'(ctl.bc_offset[link_index]);
+      RegInjCtrl: read_data = DataWidth'(ctl.inj[link_index]);
+      RegLinkErr: read_data = DataWidth'(count_read_value);
+      default: read_data = '0;
+    endcase
   end
 
   // RECOVERY REQUESTS
@@ -397,18 +494,17 @@ module tev_regs #(
   logic several_requests;
   logic request_refused;
 
-  assign carries_request = (address == AddrCmd && (write_data[CmdHaltClear]
-                                                || write_data[CmdBuilderReset]
-                                                || write_data[CmdRunClear]))
-                        || (address == AddrLinkReset && |write_data[NumLinks-1:0]);
-  assign several_requests = address == AddrCmd
+  assign carries_request = (target == RegCmd && (write_data[CmdHaltClear]
+                                               || write_data[CmdBuilderReset]
+                                               || write_data[CmdRunClear]))
+                        || (target == RegLinkReset && |write_data[NumLinks-1:0]);
+  assign several_requests = target == RegCmd
                          && ((write_data[CmdHaltClear] && write_data[CmdBuilderReset])
                           || (write_data[CmdHaltClear] && write_data[CmdRunClear])
                           || (write_data[CmdBuilderReset] && write_data[CmdRunClear]));
   assign request_refused = (carries_request && rcv.busy) || several_requests;
 
   // ACCESS CHECK
-  logic ready;
   logic access;
   logic locked;
   logic cap_in_range;
@@ -416,28 +512,18 @@ module tev_regs #(
   logic slave_error;
   logic write_enable;
 
-  assign access = apb_req.psel && apb_req.penable;
+  assign access = apb_req.psel && apb_req.penable && ready;
   assign locked = ctl.run_en || !stat.run_idle;
   assign cap_in_range = write_data >= data_t'(1) && write_data <= data_t'(Cfg.MaxCapWords);
-  assign write_refused = strobe_q != 4'b1111
+  assign write_refused = !full_strobe
                       || read_only
                       || (locked_register && locked)
-                      || (cap_register && !cap_in_range)
+                      || (target == RegLinkCap && !cap_in_range)
                       || request_refused;
   assign slave_error = !mapped || (write_q && write_refused);
   assign write_enable = access && write_q && !slave_error;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready <= 1'b0;
-    end else begin
-      ready <= 1'b1;
-    end
-  end
-
   // REGISTER WINDOWS
-  // The answer is registered before it goes to PRDATA, because the units answer from
-  // their RAM outputs late in the cycle.
   typedef enum logic [1:0] {
     WIN_IDLE,
     WIN_WAIT,
@@ -449,39 +535,29 @@ module tev_regs #(
   logic       window_request;
   logic       window_taken;
   logic       window_answer;
+  logic       window_capture;
   win_rsp_t   answer;
-  win_rsp_t   answer_held;
   win_req_t   window_req;
 
-  assign window_access = access && (log_window || pattern_window) && !slave_error;
+  assign window_access = access && window_target && !slave_error;
 
   // A pattern access waits out a run clear, which resets the injector under it.
   assign window_request = window_access && win_state == WIN_IDLE
-                       && !(pattern_window && rcv.run_clear_active);
+                       && !(target == RegPattern && rcv.run_clear_active);
 
-  always_comb begin
-    window_req = '0;
-    window_req.write = write_q;
-    window_req.wdata = write_data;
-    if (log_window) begin
-      window_req.addr = WinAddrWidth'((address - AddrLogWindow) >> 2);
-    end else begin
-      window_req.addr = WinAddrWidth'((address - AddrPatternWindow) >> 2);
-    end
-  end
-
+  assign window_req = '{write: write_q, addr: offset, wdata: write_data};
   assign log_win_valid = window_request && log_window;
-  assign inj_win_valid = window_request && pattern_window;
+  assign inj_win_valid = window_request && !log_window;
   assign log_win_req = window_req;
   assign inj_win_req = window_req;
   assign window_taken = (log_win_valid && log_win_ready) || (inj_win_valid && inj_win_ready);
   assign window_answer = log_window ? log_win_rsp_valid : inj_win_rsp_valid;
   assign answer = log_window ? log_win_rsp : inj_win_rsp;
+  assign window_capture = window_answer && (window_taken || win_state == WIN_WAIT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_state   <= WIN_IDLE;
-      answer_held <= '0;
+      win_state <= WIN_IDLE;
     end else begin
       case (win_state)
         WIN_IDLE: begin
@@ -497,80 +573,103 @@ module tev_regs #(
         WIN_ANSWER: win_state <= WIN_IDLE;
         default: win_state <= WIN_IDLE;
       endcase
-      if (window_answer && (window_taken || win_state == WIN_WAIT)) begin
-        answer_held <= answer;
-      end
     end
   end
 
   // APB RESPONSE
-  // Outside the windows PREADY is low only in reset, so there is no wait state.
-  logic answering;
+  // Register reads take one wait state, in which the read multiplexer is registered.
+  // The window answer goes through the same data flops, so PRDATA leaves a flop.
+  logic  read_capture;
+  logic  read_done;
+  logic  answering;
+  logic  answer_error;
+  logic  transfer_ready;
+  data_t response_data;
 
+  assign read_capture = access && !write_q && !window_access && !read_done;
   assign answering = win_state == WIN_ANSWER;
-  assign apb_rsp.prdata = answering ? answer_held.rdata : read_data;
-  assign apb_rsp.pready = ready && (!window_access || answering);
-  assign apb_rsp.pslverr = access && (slave_error || (answering && answer_held.err));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_done     <= 1'b0;
+      response_data <= '0;
+      answer_error  <= 1'b0;
+    end else begin
+      read_done <= read_capture;
+      if (read_capture) begin
+        response_data <= read_data;
+      end else if (window_capture) begin
+        response_data <= answer.rdata;
+      end
+      if (window_capture) begin
+        answer_error <= answer.err;
+      end
+    end
+  end
+
+  assign transfer_ready = !read_capture && !(window_access && !answering);
+  assign apb_rsp.prdata = response_data;
+  assign apb_rsp.pready = ready && transfer_ready;
+  assign apb_rsp.pslverr = access && apb_rsp.pready && (slave_error || (answering && answer_error));
 
   // CONFIGURATION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl <= CtlReset;
     end else if (write_enable) begin
-      if (cap_register) begin
-        ctl.cap[link_index] <= sec_len_t'(write_data);
-      end
-      if (bc_offset_register) begin
-        ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
-      end
-      if (inj_register) begin
-        ctl.inj[link_index] <= write_data[$bits(inj_ctl_t)-1:0];
-      end
-      case (address)
-        AddrCtrl: begin
+      case (target)
+        RegCtrl: begin
           ctl.run_en <= write_data[CtrlRunEn];
           ctl.force_busy <= write_data[CtrlForceBusy];
         end
-        AddrLinkEn: ctl.link_en[NumLinks-1:0] <= write_data[NumLinks-1:0];
-        AddrOrbitLen: ctl.orbit_len <= bc_cnt_t'(write_data);
-        AddrL1Window: begin
+        RegLinkEn: ctl.link_en[NumLinks-1:0] <= write_data[NumLinks-1:0];
+        RegOrbitLen: ctl.orbit_len <= bc_cnt_t'(write_data);
+        RegL1Window: begin
           ctl.l1_win_min <= write_data[TimeWidth-1:0];
           ctl.l1_win_max <= write_data[WindowMaxLsb+:TimeWidth];
         end
-        AddrL1Timeout: ctl.l1_timeout <= write_data[TimeWidth-1:0];
-        AddrL2Window: begin
+        RegL1Timeout: ctl.l1_timeout <= write_data[TimeWidth-1:0];
+        RegL2Window: begin
           ctl.l2_win_min <= write_data[TimeWidth-1:0];
           ctl.l2_win_max <= write_data[WindowMaxLsb+:TimeWidth];
         end
-        AddrL2Timeout: ctl.l2_timeout <= write_data[TimeWidth-1:0];
-        AddrLinkTimeout: ctl.link_timeout <= write_data[TimeWidth-1:0];
-        AddrReactionTime: ctl.reaction_time <= write_data[TimeWidth-1:0];
-        AddrReserve: begin
+        RegL2Timeout: ctl.l2_timeout <= write_data[TimeWidth-1:0];
+        RegLinkTimeout: ctl.link_timeout <= write_data[TimeWidth-1:0];
+        RegReactionTime: ctl.reaction_time <= write_data[TimeWidth-1:0];
+        RegReserve: begin
           ctl.slot_reserve <= write_data[0+:SlotWidth+1];
           ctl.page_reserve <= write_data[ReservePageLsb+:PageCountWidth];
         end
-        AddrHaltMask: ctl.halt_mask <= write_data[NumViolCodes-1:0];
+        RegHaltMask: ctl.halt_mask <= write_data[NumViolCodes-1:0];
+        RegLinkCap: ctl.cap[link_index] <= sec_len_t'(write_data);
+        RegBcOffset: ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
+        RegInjCtrl: ctl.inj[link_index] <= write_data[$bits(inj_ctl_t)-1:0];
         default: ;
       endcase
     end
   end
 
   // COMMANDS
+  // The counter clear is registered once more, because it fans out to every counter
+  // and log register. It acts in the cycle after the access phase.
   logic command_write;
   logic link_reset_write;
+  logic clear_request;
 
-  assign command_write = write_enable && address == AddrCmd;
-  assign link_reset_write = write_enable && address == AddrLinkReset;
-  assign counter_clear = (command_write && write_data[CmdCounterClear]) || rcv.counter_clear;
+  assign command_write = write_enable && target == RegCmd;
+  assign link_reset_write = write_enable && target == RegLinkReset;
+  assign counter_clear = clear_request || rcv.counter_clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd <= '0;
+      clear_request <= 1'b0;
     end else begin
       cmd.run_clear <= command_write && write_data[CmdRunClear];
       cmd.halt_clear <= command_write && write_data[CmdHaltClear];
       cmd.builder_reset <= command_write && write_data[CmdBuilderReset];
       cmd.link_reset[NumLinks-1:0] <= link_reset_write ? write_data[NumLinks-1:0] : '0;
+      clear_request <= command_write && write_data[CmdCounterClear];
     end
   end
 
@@ -628,9 +727,9 @@ module tev_regs #(
   irq_bits_t irq_enable_next;
   irq_bits_t irq_clear;
 
-  assign irq_clear = (write_enable && address == AddrIrqStatus) ? write_data[NumIrqBits-1:0] : '0;
+  assign irq_clear = (write_enable && target == RegIrqStatus) ? write_data[NumIrqBits-1:0] : '0;
   assign irq_status_next = (irq_status & ~irq_clear) | irq_set;
-  assign irq_enable_next = (write_enable && address == AddrIrqEnable)
+  assign irq_enable_next = (write_enable && target == RegIrqEnable)
                          ? write_data[NumIrqBits-1:0] : irq_enable;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -678,7 +777,11 @@ module tev_regs #(
     apb_req.psel, apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb, apb_req.pprot
   };
 
-  assert property (access |-> $past(setup) || $past(access && !apb_rsp.pready))
+  assert property (access |-> $past(
+      setup
+  ) || $past(
+      apb_req.psel && apb_req.penable && !apb_rsp.pready
+  ))
   else $error("tev_regs: access phase without a setup phase");
 
   assert property (setup |=> access)
@@ -708,6 +811,9 @@ module tev_regs #(
 
   assert property (window_valid && !window_taken |=> window_valid && $stable(window_req))
   else $error("tev_regs: window request withdrawn before it was taken");
+
+  assert property (read_capture |=> access && apb_rsp.pready && !read_capture)
+  else $error("tev_regs: register read not answered after one wait state");
 
   assert property (win_state == WIN_ANSWER |-> access && apb_rsp.pready)
   else $error("tev_regs: window answer without its access phase");

@@ -9,8 +9,8 @@
 #define TEV_REG_ID                  0x000u
 #define TEV_REG_VERSION             0x004u
 
-#define TEV_ID_VALUE                0x54455642u
-#define TEV_VERSION_VALUE           0x00010000u
+#define TEV_ID_VALUE                0x54455642u  /* ASCII "TEVB" */
+#define TEV_VERSION_VALUE           0x00010000u  /* version 1.0 */
 #define TEV_VERSION_MAJOR_SHIFT     16u
 #define TEV_VERSION_MAJOR_MASK      0xFFFF0000u
 #define TEV_VERSION_MINOR_SHIFT     0u

@@ -291,11 +291,12 @@ module tb_recovery;
   logic            [31:0] irq_clear;
   logic            [31:0] model_dt;
   logic                   dt_clear;
+  logic                   apb_clear;  // CMD.COUNTER_CLEAR accepted, acts in the next cycle
   logic                   model_counter_clear;
   logic                   model_valid;
   logic                   model_started;
   logic                   previous_halted;
-  int unsigned            requests_done                              [kind_e];
+  int unsigned            requests_done                                                    [kind_e];
 
   task automatic model_reset();
     model_kind = KIND_NONE;
@@ -311,6 +312,7 @@ module tb_recovery;
     irq_clear = '0;
     model_dt = '0;
     dt_clear = 1'b0;
+    apb_clear = 1'b0;
     model_counter_clear = 1'b0;
     model_started = 1'b0;
     previous_halted = 1'b0;
@@ -338,7 +340,8 @@ module tb_recovery;
     model_started = 1'b1;
     irq_set = '0;
     irq_clear = '0;
-    dt_clear = 1'b0;
+    dt_clear = apb_clear;
+    apb_clear = 1'b0;
     if (pending_kind != KIND_NONE) begin
       model_kind   = pending_kind;
       model_mask   = pending_mask;
@@ -441,7 +444,7 @@ module tb_recovery;
       if (data & CmdHaltClear) pending_kind = KIND_HALT;
       if (data & CmdBuilderReset) pending_kind = KIND_BUILDER;
       if (data & CmdRunClear) pending_kind = KIND_RUN;
-      if (data & CmdCounterClear) dt_clear = 1'b1;
+      if (data & CmdCounterClear) apb_clear = 1'b1;
     end else if (addr == RegIrqStatus) begin
       irq_clear = data;
     end
@@ -449,7 +452,13 @@ module tb_recovery;
 
   // APB MASTER
   // Inputs change at the falling edge, responses are sampled 4 time units after it.
-  longint unsigned last_access;  // cycle in which the last transfer completed
+  longint unsigned        last_access;  // cycle in which the last transfer completed
+
+  // A read returns the values of its first access cycle.
+  logic                   first_busy;
+  logic                   first_run_active;
+  logic            [31:0] first_irq;
+  logic            [31:0] first_dt;
 
   task automatic apb(logic write, logic [15:0] addr, logic [31:0] data, output logic [31:0] rdata,
                      output logic error);
@@ -465,6 +474,10 @@ module tb_recovery;
     @(negedge clk);
     apb_req.penable = 1'b1;
     #4;
+    first_busy = model_busy;
+    first_run_active = model_run_active;
+    first_irq = model_irq;
+    first_dt = model_dt;
     while (apb_rsp.pready !== 1'b1) begin
       @(negedge clk);
       #4;
@@ -517,8 +530,8 @@ module tb_recovery;
     logic        expected_busy;
     logic        expected_run;
     apb(1'b0, RegStatus, 0, rdata, error);
-    expected_busy = model_busy;
-    expected_run  = model_run_active;
+    expected_busy = first_busy;
+    expected_run  = first_run_active;
     if (rdata[StatusRecoveryBusy] !== expected_busy)
       fail($sformatf(
            "STATUS.RECOVERY_BUSY %b, expected %b", rdata[StatusRecoveryBusy], expected_busy));
@@ -537,17 +550,17 @@ module tb_recovery;
     end while (busy);
   endtask
 
-  // The model value is taken in the access phase, not when the read is issued.
+  // The model value is taken in the first access cycle, not when the read is issued.
   task automatic check_irq();
     logic [31:0] rdata;
     read_reg(RegIrqStatus, rdata);
-    if (rdata !== model_irq) fail($sformatf("IRQ_STATUS %h, expected %h", rdata, model_irq));
+    if (rdata !== first_irq) fail($sformatf("IRQ_STATUS %h, expected %h", rdata, first_irq));
   endtask
 
   task automatic check_dt_total();
     logic [31:0] rdata;
     read_reg(RegDtTotal, rdata);
-    if (rdata !== model_dt) fail($sformatf("DT_TOTAL %0d, expected %0d", rdata, model_dt));
+    if (rdata !== first_dt) fail($sformatf("DT_TOTAL %0d, expected %0d", rdata, first_dt));
   endtask
 
   task automatic idle(int unsigned cycles);

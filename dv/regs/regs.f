@@ -1,4 +1,5 @@
 rtl/tev_pkg.sv
+rtl/common/tev_ram_sp.sv
 rtl/tev_counters.sv
 rtl/tev_regs.sv
 dv/regs/tb_regs.sv

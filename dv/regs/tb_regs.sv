@@ -218,25 +218,28 @@ module tb_regs;
   endfunction
 
   // MODEL
-  logic     [31:0] model_reg              [MapWords];  // RW, locked and W1C values
-  logic     [31:0] model_dt_total;
-  logic     [31:0] model_dt_cause         [       5];
-  logic     [31:0] model_run_cycles;
-  logic     [31:0] model_l0_busy;
-  logic     [31:0] model_events_read;
-  logic     [31:0] model_events_discarded;
-  logic     [15:0] model_acq_last;
-  logic     [15:0] model_acq_max;
-  logic     [15:0] model_rdo_last;
-  logic     [15:0] model_rdo_max;
-  logic     [15:0] model_viol             [      16];
-  logic     [15:0] model_link             [NumLinks]                               [LinkEvents];
-  tev_cmd_t        model_cmd;
-  logic            model_ready;
-  logic            reset_applied;
-  logic            previous_halted;
-  tev_fsm_t        model_snapshot;
-  logic            model_snapshot_valid;
+  logic [31:0] model_reg[MapWords];  // RW, locked and W1C values
+  logic [31:0] model_dt_total;
+  logic [31:0] model_dt_cause[5];
+  logic [31:0] model_run_cycles;
+  logic [31:0] model_l0_busy;
+  logic [31:0] model_events_read;
+  logic [31:0] model_events_discarded;
+  logic [15:0] model_acq_last;
+  logic [15:0] model_acq_max;
+  logic [15:0] model_rdo_last;
+  logic [15:0] model_rdo_max;
+  logic [15:0] model_viol[16];
+  logic [15:0] model_link[NumLinks][LinkEvents];
+  tev_cmd_t model_cmd;
+  logic model_ready;
+  logic reset_applied;
+  logic previous_halted;
+  tev_fsm_t model_snapshot;
+  logic model_snapshot_valid;
+  logic model_read_waited;  // the wait state of a register read has passed
+  logic [31:0] model_read_value;  // register value in the first access cycle
+  logic model_clear_pending;  // CMD.COUNTER_CLEAR acts in the next cycle
 
   function automatic logic [31:0] model_value(logic [15:0] addr);
     return model_reg[addr/4];
@@ -264,6 +267,12 @@ module tb_regs;
            || (addr == RegLinkReset && data[NumLinks-1:0] != 0);
     several = addr == RegCmd && $countones(data & CmdRequests) > 1;
     return (carries && rcv.busy) || several;
+  endfunction
+
+  // A register read in its first access cycle, in which PREADY is low
+  function automatic logic register_read_waiting();
+    return apb_req.psel && apb_req.penable && model_ready && !apb_req.pwrite &&
+        !window_forwarded(1'b0, apb_req.paddr, apb_req.pstrb) && !model_read_waited;
   endfunction
 
   function automatic logic model_error(logic write, logic [15:0] addr, logic [31:0] data,
@@ -413,6 +422,9 @@ module tb_regs;
     previous_halted = 1'b0;
     model_snapshot = '0;
     model_snapshot_valid = 1'b0;
+    model_read_waited = 1'b0;
+    model_read_value = '0;
+    model_clear_pending = 1'b0;
   endtask
 
   function automatic logic counted_code(logic [3:0] code);
@@ -429,12 +441,23 @@ module tb_regs;
     logic             snapshot_request;
     tev_cmd_t         next_cmd;
     reg_spec_t        entry;
+    logic             next_read_waited;
+    logic             next_clear_pending;
 
     irq_clear = 0;
-    clear = rcv.counter_clear;
+    clear = rcv.counter_clear || model_clear_pending;
     snapshot_request = 1'b0;
     next_cmd = '0;
+    next_clear_pending = 1'b0;
     run_enabled = model_reg[RegCtrl/4][0];
+
+    // A register read returns the value of its first access cycle, which is this one
+    // when its wait state has not passed yet.
+    next_read_waited = 1'b0;
+    if (register_read_waiting()) begin
+      model_read_value = model_read(apb_req.paddr);
+      next_read_waited = 1'b1;
+    end
 
     // APB
     if (apb_req.psel && apb_req.penable && model_ready && apb_req.pwrite && !model_error(
@@ -449,7 +472,7 @@ module tb_regs;
             next_cmd.halt_clear = apb_req.pwdata[0];
             next_cmd.builder_reset = apb_req.pwdata[1];
             next_cmd.run_clear = apb_req.pwdata[3];
-            if (apb_req.pwdata[2]) clear = 1'b1;
+            next_clear_pending = apb_req.pwdata[2];
             snapshot_request = apb_req.pwdata[4];
           end else begin
             next_cmd.link_reset = apb_req.pwdata[11:0];
@@ -525,6 +548,8 @@ module tb_regs;
     previous_halted = stat.halted;
     model_cmd = next_cmd;
     model_ready = 1'b1;
+    model_read_waited = next_read_waited;
+    model_clear_pending = next_clear_pending;
   endtask
 
   // reset_applied stays clear until the first reset edge, because the initial
@@ -673,7 +698,7 @@ module tb_regs;
     logic expected_ready;
     cycle++;
     expected_irq = |(model_value(RegIrqStatus) & model_value(RegIrqEnable));
-    expected_ready = model_ready &&
+    expected_ready = model_ready && !register_read_waiting() &&
         !(apb_req.psel && apb_req.penable &&
           window_forwarded(apb_req.pwrite, apb_req.paddr, apb_req.pstrb) && !window_answered);
     if (rst_n === 1'b1) begin
@@ -727,9 +752,7 @@ module tb_regs;
     logic expected_clear;
     #4;
     if (rst_n && apb_req.psel && apb_req.penable && apb_rsp.pready) check_response();
-    expected_clear = rcv.counter_clear || (apb_req.psel && apb_req.penable && apb_req.pwrite
-        && apb_req.paddr == RegCmd && apb_req.pwdata[2]
-        && !model_error(1'b1, apb_req.paddr, apb_req.pwdata, apb_req.pstrb));
+    expected_clear = rcv.counter_clear || model_clear_pending;
     if (rst_n && counter_clear !== expected_clear)
       fail($sformatf("counter_clear %b, expected %b", counter_clear, expected_clear));
   end
@@ -746,7 +769,8 @@ module tb_regs;
         apb_req.pstrb
     );
     expected_error = model_error(apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
-    expected_data = model_read(apb_req.paddr);
+    expected_data = window_forwarded(apb_req.pwrite, apb_req.paddr, apb_req.pstrb) ?
+        model_read(apb_req.paddr) : model_read_value;
     if (apb_rsp.pslverr !== expected_error)
       fail($sformatf("%s: PSLVERR %b, expected %b", access, apb_rsp.pslverr, expected_error));
     if (!apb_req.pwrite && !expected_error && apb_rsp.prdata !== expected_data)
@@ -1101,7 +1125,7 @@ module tb_regs;
     join
     read_expect(RegDtTotal, 0);
     read_expect(RegDtSlot, 0);
-    read_expect(RegRunCycles, 3);  // RUN_EN stays set for three cycles after the clear
+    read_expect(RegRunCycles, 2);  // RUN_EN stays set for two cycles after the clear
     read_expect(RegL0WhileBusy, 0);
     read_expect(RegEventsRead, 0);
     read_expect(RegEventsDiscarded, 0);
@@ -1114,9 +1138,9 @@ module tb_regs;
       for (int kind = 0; kind < LinkEvents; kind++) read_expect(link_err_addr(link, kind), 0);
     end
 
-    // counting resumes after a clear
+    // counting resumes after a clear, which acts in the cycle after the write
     write_expect(RegCmd, CmdCounterClear, 1'b0);
-    @(negedge clk);
+    idle(2);
     link_ev[11][0] = 1'b1;
     repeat (5) @(negedge clk);
     link_ev[11][0] = 1'b0;
@@ -1390,6 +1414,28 @@ module tb_regs;
     read_expect(RegCtrl, 0);
     read_expect(RegRunCycles, 0);
     read_expect(RegOrbitLen, 3564);
+
+    // setup phase in the last cycle of reset, access phase after it, for a write and
+    // for a read
+    write_expect(RegLinkEn, 32'h0000_0ABC, 1'b0);
+    for (int write = 1; write >= 0; write--) begin
+      @(negedge clk);
+      #2;
+      rst_n = 1'b0;
+      idle(2);
+      apb_setup(write[0], RegLinkEn, 32'h0000_0123, 4'b1111);
+      fork
+        apb_finish(read_data, error);
+        begin
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      if (error) fail("transfer with its setup phase in reset refused");
+      if (!write[0] && read_data !== 32'h0000_0FFF)
+        fail($sformatf("LINK_EN read with its setup phase in reset: %h", read_data));
+      read_expect(RegLinkEn, write[0] ? 32'h0000_0123 : 32'h0000_0FFF);
+    end
   endtask
 
   // CMD.SNAPSHOT captures the FSM states of its access phase, a halt captures once
@@ -1557,6 +1603,26 @@ module tb_regs;
     $display("%0d window requests", window_requests);
   endtask
 
+  // LINK_ERR reads back to back while every link counter counts in most cycles, with
+  // counter clears in between, so the counter sweep runs as slowly as it can.
+  task automatic test_link_stress();
+    logic [31:0] read_data;
+    logic        error;
+    for (int round = 0; round < 6000; round++) begin
+      if (round % 1500 == 700) write_expect(RegCmd, CmdCounterClear, 1'b0);
+      apb_transfer(1'b0, link_err_addr($urandom_range(NumLinks - 1), $urandom_range(7)), 0, 4'b0000,
+                   read_data, error);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (test == "link_stress" && rst_n === 1'b1) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        for (int kind = 0; kind < LinkEvents; kind++) link_ev[link][kind] = chance(900);
+      end
+    end
+  end
+
   // Random accesses against the model, with random status inputs.
   task automatic test_random(int unsigned operations);
     reg_spec_t        entry;
@@ -1637,6 +1703,7 @@ module tb_regs;
       "rcv_clear": test_rcv_clear();
       "windows": test_windows();
       "random": test_random(20_000);
+      "link_stress": test_link_stress();
       default: fail({"unknown test ", test});
     endcase
     idle(2);
