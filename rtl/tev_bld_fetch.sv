@@ -19,14 +19,17 @@ module tev_bld_fetch #(
     input logic desc_rd_ready,
     input logic desc_rsp_valid,
     input desc_rd_rsp_t desc_rsp,
-    // prepared readout
+    // prepared readout, its trigger record left on the descriptor rows
     output logic prepared,
-    output tev_pkg::trig_rec_t record,
+    output logic record_valid,  // the rows hold the trigger record
     output tev_pkg::trig_status_t record_status,
     output tev_pkg::link_mask_t record_mask,
     output tev_pkg::slot_t record_slot,
     input logic start,  // packer takes the prepared readout
     input logic record_release,  // trigger words sent
+    input logic record_ending,  // the last trigger words follow
+    input logic stream_held,  // packer word not taken
+    output logic descs_pending,  // descriptors of the running readout not all read
     // descriptors of the running readout
     output tev_pkg::sec_desc_t descs[Cfg.NumLinks],
     output logic [Cfg.NumLinks-1:0] desc_loaded,
@@ -95,10 +98,25 @@ module tev_bld_fetch #(
   logic               take_discard;
   logic               take_prefetch;
 
-  assign take_discard = (state_q == FetchIdle) && cmd_valid && !hold && (cmd.op == BLD_DISCARD);
+  // The trigger record is not copied. It stays on the descriptor rows from the
+  // prefetch until the packer has sent its words. The section descriptors are read
+  // after that, or earlier when the stream holds the packer or a builder reset
+  // comes, and then the record is read again for the words still to be sent.
+  logic               loaded;
+  logic               load_go;
+  logic               take_reread;
+  logic               rows_record_q;
+
+  assign loaded = &desc_loaded;
+  assign load_go = (state_q == FetchIdle) && record_busy_q && !loaded &&
+      (record_ending || record_release || stream_held || hold);
+  assign take_reread = (state_q == FetchIdle) && record_busy_q && loaded && !rows_record_q && !hold;
+  assign take_discard = (state_q == FetchIdle) && cmd_valid && !hold &&
+      !(record_busy_q && (!loaded || !rows_record_q)) && (cmd.op == BLD_DISCARD);
   assign take_prefetch = (state_q == FetchIdle) && cmd_valid && !hold &&
       (cmd.op == BLD_READOUT) && !prepared_q && !record_busy_q;
   assign cmd_ready = take_discard || start;
+  assign descs_pending = (state_q == FetchLoad) || (record_busy_q && !loaded);
 
   // DESCRIPTOR READS
   logic desc_fire;
@@ -109,7 +127,7 @@ module tev_bld_fetch #(
     unique case (state_q)
       FetchPrefetch: begin
         desc_rd_valid = 1'b1;
-        desc_rd.slot  = cmd.slot;
+        desc_rd.slot  = record_slot;
         desc_rd.group = '0;
       end
       FetchLoad: begin
@@ -165,15 +183,15 @@ module tev_bld_fetch #(
     end else begin
       unique case (state_q)
         FetchIdle: begin
-          if (take_prefetch) begin
+          if (load_go) begin
+            state_q       <= FetchLoad;
+            issue_group_q <= '0;
+            rsp_group_q   <= '0;
+          end else if (take_prefetch || take_reread) begin
             state_q <= FetchPrefetch;
           end else if (take_discard) begin
             state_q      <= FetchWalkRead;
             walk_group_q <= '0;
-          end else if (start) begin
-            state_q       <= FetchLoad;
-            issue_group_q <= '0;
-            rsp_group_q   <= '0;
           end
         end
         FetchPrefetch: begin
@@ -251,7 +269,7 @@ module tev_bld_fetch #(
         prepared_q    <= 1'b0;
         record_busy_q <= 1'b0;
       end else begin
-        if ((state_q == FetchPrefetchWait) && desc_rsp_valid) begin
+        if ((state_q == FetchPrefetchWait) && desc_rsp_valid && !record_busy_q) begin
           prepared_q <= 1'b1;
         end else if (start) begin
           prepared_q <= 1'b0;
@@ -271,12 +289,32 @@ module tev_bld_fetch #(
       record_mask   <= cmd.link_mask;
       record_slot   <= cmd.slot;
     end
-    if ((state_q == FetchPrefetchWait) && desc_rsp_valid) begin
-      record <= unpack_trig_rec(desc_rsp.rows);
-    end
   end
 
   assign prepared = prepared_q;
+
+  // RECORD ROWS
+  // A read reaches the macro outputs two cycles after it is taken, so the rows stay
+  // valid in the cycle after it.
+  logic other_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_record_q <= 1'b0;
+      other_read_q  <= 1'b0;
+    end else begin
+      other_read_q <= desc_fire && (state_q != FetchPrefetch);
+      if (clear) begin
+        rows_record_q <= 1'b0;
+      end else if ((state_q == FetchPrefetchWait) && desc_rsp_valid) begin
+        rows_record_q <= 1'b1;
+      end else if (other_read_q) begin
+        rows_record_q <= 1'b0;
+      end
+    end
+  end
+
+  assign record_valid = rows_record_q;
 
   // SECTION DESCRIPTORS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -293,12 +331,25 @@ module tev_bld_fetch #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if ((state_q == FetchLoad) && desc_rsp_valid) begin
-      for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
-        if (rsp_group_q == group_t'(link / LinksPerGroup)) begin
-          descs[link] <= unpack_sec_desc(desc_rsp.rows[link%LinksPerGroup]);
+  // Each group of three descriptors is clocked only when its rows arrive.
+  for (genvar group = 0; group < NumGroups; group++) begin : g_desc_group
+    logic group_clk;
+
+    tev_clock_gate u_gate (
+        .clk      (clk),
+        .enable   ((state_q == FetchLoad) && desc_rsp_valid && (rsp_group_q == group_t'(group))),
+        .gated_clk(group_clk)
+    );
+
+    for (genvar lane = 0; lane < LinksPerGroup; lane++) begin : g_lane
+      if (group * LinksPerGroup + lane < Cfg.NumLinks) begin : g_link
+        sec_desc_t desc_q;
+
+        always_ff @(posedge group_clk) begin
+          desc_q <= unpack_sec_desc(desc_rsp.rows[lane]);
         end
+
+        assign descs[group*LinksPerGroup+lane] = desc_q;
       end
     end
   end
@@ -408,6 +459,12 @@ module tev_bld_fetch #(
 
   assert property (cmd_ready |-> !hold)
   else $error("tev_bld_fetch: command taken during a builder reset");
+
+  assert property (prepared_q |-> !desc_rd_valid && rows_record_q)
+  else $error("tev_bld_fetch: rows of the prepared record overwritten");
+
+  assert property (desc_fire && (state_q == FetchPrefetch) |-> !prepared_q)
+  else $error("tev_bld_fetch: record read for a prepared readout");
 
   assert property (clear |-> state_q == FetchIdle)
   else $error("tev_bld_fetch: reset cleared a running fetch");

@@ -7,14 +7,16 @@ module tev_bld_pack #(
     input logic rst_n,
     input logic hold,  // builder reset: start nothing
     input logic abort,  // builder reset: drop the fragment and its read data
-    // prepared readout
+    // prepared readout, the record read from the descriptor rows
     input logic prepared,
+    input logic record_valid,  // record fields valid in this cycle
     input tev_pkg::trig_rec_t record,
     input tev_pkg::trig_status_t record_status,
     input tev_pkg::link_mask_t record_mask,
     input tev_pkg::slot_t record_slot,
     output logic start,  // first word taken by the readout interface
     output logic record_release,
+    output logic record_ending,
     // descriptors of the running readout
     input tev_pkg::sec_desc_t descs[Cfg.NumLinks],
     input logic [Cfg.NumLinks-1:0] desc_loaded,
@@ -87,7 +89,7 @@ module tev_bld_pack #(
   logic                                         fifo_ready;
   logic       [$clog2(Cfg.ReadDataDepth+1)-1:0] line_level;
 
-  tev_fifo #(
+  tev_gated_fifo #(
       .Depth (Cfg.ReadDataDepth),
       .data_t(line_data_t)
   ) u_read_data (
@@ -102,27 +104,77 @@ module tev_bld_pack #(
       .level    (line_level)
   );
 
-  // HEADER WORDS
+  // TRIGGER WORDS
+  // The record comes straight from the descriptor macros, so its fields pass one
+  // select into a word register ahead of the header word that carries them.
   header_index_t        header_index;
-  link_id_t             header_link;
-  logic          [31:0] header_data;
-  logic                 header_ready;
+  logic                 load;
+  header_index_t        record_index;
+  logic          [31:0] record_field;
+  logic          [31:0] record_word_q;
 
   assign header_index = (state_q == PackIdle) ? '0 : header_index_q;
-  assign header_link  = link_id_t'(header_index - header_index_t'(HeaderLinkBase));
+
+  // Between fragments the register holds the first field for the next header word.
+  always_comb begin
+    record_index = '0;
+    unique case (state_q)
+      PackIdle: record_index = load ? header_index_t'(1) : '0;
+      PackHeader: record_index = load ? header_index_q + 1'b1 : header_index_q;
+      PackSection, PackCrc, PackEof: ;
+    endcase
+  end
+
+  always_comb begin
+    record_field = '0;
+    case (record_index)
+      0: record_field[$bits(cluster_t)-1:0] = record.cluster;
+      1: record_field[$bits(evt_cnt_t)-1:0] = record.evt;
+      2: record_field[$bits(bc_cnt_t)-1:0] = record.bc;
+      3: record_field = record.orbit;
+      4: record_field = record.classes[31:0];
+      5: record_field = record.classes[63:32];
+      6: record_field = record.classes[95:64];
+      7: record_field[3:0] = record.classes[99:96];
+      default: ;
+    endcase
+  end
+
+  logic record_word_valid_q;
+
+  always_ff @(posedge clk) begin
+    record_word_q <= record_field;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_word_valid_q <= 1'b0;
+    end else begin
+      record_word_valid_q <= record_valid;
+    end
+  end
+
+  // HEADER WORDS
+  link_id_t        header_link;
+  logic     [31:0] header_data;
+  logic            header_ready;
+
+  assign header_link = link_id_t'(header_index - header_index_t'(HeaderLinkBase));
 
   always_comb begin
     header_ready = 1'b1;
     header_data  = '0;
+    if (header_index < header_index_t'(HeaderLinkBase)) begin
+      header_ready = record_word_valid_q;
+    end
     case (header_index)
-      0: header_data = {HeaderMarker, FormatVersion, 4'h0, 8'(HeaderWords), 4'h0, record.cluster};
-      1: header_data = {record_status, record.evt};
-      2: header_data = {4'h0, record_mask, 4'h0, record.bc};
-      3: header_data = record.orbit;
-      4: header_data = record.classes[31:0];
-      5: header_data = record.classes[63:32];
-      6: header_data = record.classes[95:64];
-      7: header_data = {28'h0, record.classes[99:96]};
+      0: begin
+        header_data = {HeaderMarker, FormatVersion, 4'h0, 8'(HeaderWords), 4'h0, 4'h0};
+        header_data[$bits(cluster_t)-1:0] = record_word_q[$bits(cluster_t)-1:0];
+      end
+      1: header_data = {record_status, record_word_q[$bits(evt_cnt_t)-1:0]};
+      2: header_data = {4'h0, record_mask, 4'h0, record_word_q[$bits(bc_cnt_t)-1:0]};
+      3, 4, 5, 6, 7: header_data = record_word_q;
       default: begin
         if ((32'(header_link) < Cfg.NumLinks) && mask_q[header_link]) begin
           header_ready = desc_loaded[header_link];
@@ -154,7 +206,6 @@ module tev_bld_pack #(
   logic      advance;
   logic      word_valid;
   bld_word_t word;
-  logic      load;
 
   assign advance = !out_valid_q || out_ready;
 
@@ -163,7 +214,7 @@ module tev_bld_pack #(
     word_valid = 1'b0;
     unique case (state_q)
       PackIdle: begin
-        word_valid = prepared && lines_done && !hold && !ack_pending_q;
+        word_valid = prepared && header_ready && lines_done && !hold && !ack_pending_q;
         word.data  = header_data;
         word.first = 1'b1;
       end
@@ -199,6 +250,8 @@ module tev_bld_pack #(
   assign start = out_valid && out_ready && out_word_q.first;
   assign record_release = load && (state_q == PackHeader) &&
       (header_index_q == header_index_t'(HeaderLinkBase - 1));
+  assign record_ending = load && (state_q == PackHeader) &&
+      (header_index_q == header_index_t'(HeaderLinkBase - 3));
 
   // Lines left in the FIFO by a cut fragment are dropped during the reset.
   logic payload_load;

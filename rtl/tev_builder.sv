@@ -85,12 +85,15 @@ module tev_builder #(
 
   // EVENT FETCH
   logic                            prepared;
+  logic                            record_valid;
+  logic                            descs_pending;
   trig_rec_t                       record;
   trig_status_t                    record_status;
   link_mask_t                      record_mask;
   slot_t                           record_slot;
   logic                            start;
   logic                            record_release;
+  logic                            record_ending;
   sec_desc_t                       descs                [Cfg.NumLinks];
   logic         [Cfg.NumLinks-1:0] desc_loaded;
   logic                            fetch_next_valid;
@@ -103,6 +106,9 @@ module tev_builder #(
   logic                            fetch_ack_valid;
   slot_t                           fetch_ack_slot;
   logic                            fetch_ack_ready;
+
+  // The prepared record is read from the descriptor rows, which hold the last read.
+  assign record = unpack_trig_rec(desc_rsp.rows);
 
   tev_bld_fetch #(
       .Cfg          (Cfg),
@@ -123,12 +129,15 @@ module tev_builder #(
       .desc_rsp_valid(desc_rsp_valid),
       .desc_rsp      (desc_rsp),
       .prepared      (prepared),
-      .record        (record),
+      .record_valid  (record_valid),
       .record_status (record_status),
       .record_mask   (record_mask),
       .record_slot   (record_slot),
       .start         (start),
       .record_release(record_release),
+      .record_ending (record_ending),
+      .stream_held   (out_valid && !out_ready),
+      .descs_pending (descs_pending),
       .descs         (descs),
       .desc_loaded   (desc_loaded),
       .next_valid    (fetch_next_valid),
@@ -196,15 +205,17 @@ module tev_builder #(
       .hold          (reset_hold),
       .abort         (reset_active_q),
       .prepared      (prepared),
+      .record_valid  (record_valid),
       .record        (record),
       .record_status (record_status),
       .record_mask   (record_mask),
       .record_slot   (record_slot),
       .start         (start),
       .record_release(record_release),
+      .record_ending (record_ending),
       .descs         (descs),
       .desc_loaded   (desc_loaded),
-      .lines_done    (lines_done),
+      .lines_done    (lines_done && !descs_pending),
       .rsp_valid     (mem_rsp_valid),
       .rsp_line      (mem_rsp.data),
       .line_pop      (line_pop),

@@ -34,7 +34,7 @@ package tev_pkg;
       MemReadLatency: 4,
       NextReadLatency: 3,
       DescReadLatency: 3,
-      OutFifoDepth: 8,
+      OutFifoDepth: 2,
       ReadDataDepth: 8
   };
 

@@ -138,7 +138,7 @@ module tev_rdo #(
   logic      [$clog2(Cfg.OutFifoDepth+1)-1:0] fifo_level;
   logic                                       offered_q;  // word on offer, not yet taken
 
-  tev_fifo #(
+  tev_gated_fifo #(
       .Depth (Cfg.OutFifoDepth),
       .data_t(rdo_word_t)
   ) u_out (

@@ -1,10 +1,22 @@
 // Unit testbench of the event builder and the readout interface.
-module tb_builder;
-
+module tb_builder
   import tev_pkg::*;
+#(
+    parameter int unsigned OutFifoDepth  = TevCfgDefault.OutFifoDepth,
+    parameter int unsigned ReadDataDepth = TevCfgDefault.ReadDataDepth
+);
+
   import tb_bld_ref_pkg::*;
 
-  localparam tev_cfg_t Cfg = TevCfgDefault;
+  function automatic tev_cfg_t bench_cfg();
+    tev_cfg_t cfg;
+    cfg               = TevCfgDefault;
+    cfg.OutFifoDepth  = OutFifoDepth;
+    cfg.ReadDataDepth = ReadDataDepth;
+    return cfg;
+  endfunction
+
+  localparam tev_cfg_t Cfg = bench_cfg();
   localparam int NumLinks = Cfg.NumLinks;
   localparam int NumPages = Cfg.NumPages;
   localparam int NumSlots = Cfg.NumSlots;
@@ -508,6 +520,9 @@ module tb_builder;
     end
     for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
     mec_queue.delete();
+    // A fragment still queued in the readout interface is lost, also when its event
+    // was already acknowledged.
+    foreach (readout_order[index]) exp_used[readout_order[index]%Ring] = 1'b0;
     readout_order.delete();
     sink_words.delete();
     readouts_taken = 0;
@@ -756,11 +771,14 @@ module tb_builder;
         fail($sformatf("descriptor read of group %0d", desc_rd.group));
       end
     end
+    // As at the macros, the rows change one cycle before the response is valid and
+    // then hold until the next read.
     desc_rsp_valid <= desc_pipe_valid[DescLatency-1];
-    desc_rsp <= desc_pipe_valid[DescLatency-1] ? desc_pipe_data[DescLatency-1] : desc_rd_rsp_t'('x);
+    if (desc_pipe_valid[DescLatency-2]) desc_rsp <= desc_pipe_data[DescLatency-2];
+    // no read is granted in the cycle after a read, as at the descriptor store
     desc_rd_ready <= port_ready(
         desc_rd_valid, desc_rd_ready, wait_desc, ready_desc_pct, pending_desc
-    );
+    ) && !(desc_rd_valid && desc_rd_ready);
 
     // event memory
     for (int stage = MemLatency - 1; stage > 0; stage--) begin
@@ -1486,6 +1504,8 @@ module tb_builder;
     if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"builder_", test_kind};
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    $display("readout FIFO %0d words, read-data FIFO %0d lines", Cfg.OutFifoDepth,
+             Cfg.ReadDataDepth);
     cycle             = 0;
     errors            = 0;
     link_count        = NumLinks;

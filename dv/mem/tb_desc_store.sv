@@ -78,6 +78,10 @@ module tb_desc_store;
   int               reads_checked;
   int               closes_done;
   int               trig_writes;
+  logic             held_valid;
+  desc_rows_t       held_rows;
+  logic       [2:0] held_known;
+  longint           rows_held;
 
   task automatic clear_model();
     for (int slot = 0; slot < NumSlots; slot++) begin
@@ -91,7 +95,8 @@ module tb_desc_store;
     read_cycle.delete();
     read_expected.delete();
     read_known.delete();
-    read_wait = 0;
+    read_wait  = 0;
+    held_valid = 1'b0;
   endtask
 
   // MONITOR
@@ -113,8 +118,24 @@ module tb_desc_store;
         done_payload[index]  = '{slot: close[index].slot, claim_return: close[index].claim_return};
       end
 
+      // The rows of a response stay on rd_rsp until the next read reaches the macros,
+      // two cycles after that read is transferred. The builder reads the trigger
+      // record from there.
+      if (held_valid && (read_cycle.size() == 0 || cycle < read_cycle[0] + 2)) begin
+        for (int row = 0; row < 3; row++) begin
+          if (held_known[row] && rd_rsp.rows[row] !== held_rows[row]) begin
+            fail($sformatf("read row %0d changed to %h before the next read", row, rd_rsp.rows[row]
+                 ));
+          end
+        end
+        rows_held++;
+      end
+
       // Read responses, exactly DescReadLatency after the transfer
       if (rd_rsp_valid) begin
+        held_valid = 1'b1;
+        held_rows  = read_expected[0];
+        held_known = read_known[0];
         if (read_cycle.size() == 0) fail("read data without a read");
         if (cycle - read_cycle[0] != Cfg.DescReadLatency) fail("read latency");
         for (int row = 0; row < 3; row++) begin
@@ -266,6 +287,7 @@ module tb_desc_store;
     max_read_wait = 0;
     max_close_wait = 0;
     reads_checked = 0;
+    rows_held = 0;
     closes_done = 0;
     trig_writes = 0;
     for (int link = 0; link < NumLinks; link++) close[link] = '0;
@@ -302,8 +324,10 @@ module tb_desc_store;
 
     run(100, 0, 0, 0);
     if (reads_checked < 1000 || closes_done < 1000 || trig_writes < 100) fail("too little traffic");
+    if (rows_held < 1000) fail("read rows checked for holding in too few cycles");
     $display("%0d reads, %0d closes, %0d trigger writes; longest read wait %0d, close wait %0d",
              reads_checked, closes_done, trig_writes, max_read_wait, max_close_wait);
+    $display("read rows checked for holding in %0d cycles", rows_held);
     $display("PASS %s", test_name);
     $finish;
   end
