@@ -332,24 +332,28 @@ module tev_bld_fetch #(
   end
 
   // Each group of three descriptors is clocked only when its rows arrive.
-  for (genvar group = 0; group < NumGroups; group++) begin : g_desc_group
-    logic group_clk;
+  typedef sec_desc_t [LinksPerGroup-1:0] desc_group_t;
 
-    tev_clock_gate u_gate (
-        .clk      (clk),
-        .enable   ((state_q == FetchLoad) && desc_rsp_valid && (rsp_group_q == group_t'(group))),
-        .gated_clk(group_clk)
+  for (genvar group = 0; group < NumGroups; group++) begin : g_desc_group
+    desc_group_t rows;
+    desc_group_t group_descs;
+
+    for (genvar lane = 0; lane < LinksPerGroup; lane++) begin : g_row
+      assign rows[lane] = unpack_sec_desc(desc_rsp.rows[lane]);
+    end
+
+    tev_gated_reg #(
+        .data_t(desc_group_t)
+    ) u_descs (
+        .clk   (clk),
+        .enable((state_q == FetchLoad) && desc_rsp_valid && (rsp_group_q == group_t'(group))),
+        .d     (rows),
+        .q     (group_descs)
     );
 
     for (genvar lane = 0; lane < LinksPerGroup; lane++) begin : g_lane
       if (group * LinksPerGroup + lane < Cfg.NumLinks) begin : g_link
-        sec_desc_t desc_q;
-
-        always_ff @(posedge group_clk) begin
-          desc_q <= unpack_sec_desc(desc_rsp.rows[lane]);
-        end
-
-        assign descs[group*LinksPerGroup+lane] = desc_q;
+        assign descs[group*LinksPerGroup+lane] = group_descs[lane];
       end
     end
   end

@@ -58,6 +58,16 @@ module tev_link_parse #(
   typedef logic [CheckWordsWidth-1:0] check_words_t;
   typedef logic [DebtWidth-1:0] debt_t;
 
+  typedef struct packed {
+    logic [7:0] evt_high;
+    logic       high_ok;
+  } header_high_t;
+
+  typedef struct packed {
+    bc_cnt_t back;
+    logic    ok;
+  } header_bc_t;
+
   state_e              state;
   state_e              state_next;
   logic                check;  // header check waiting, section words held
@@ -560,41 +570,32 @@ module tev_link_parse #(
 
   // HEADER FIELDS
   // Each field is clocked only when its word is captured.
-  logic header_clk;
-  logic evt_low_clk;
-  logic bc_clk;
-
-  tev_clock_gate u_header_gate (
-      .clk      (clk),
-      .enable   (capture_header),
-      .gated_clk(header_clk)
+  tev_gated_reg #(
+      .data_t(header_high_t)
+  ) u_header (
+      .clk   (clk),
+      .enable(capture_header),
+      .d     ({in_data[7:0], in_data[11:8] == 4'h0}),
+      .q     ({header_evt_high, header_high_ok})
   );
 
-  tev_clock_gate u_evt_low_gate (
-      .clk      (clk),
-      .enable   (capture_evt_low),
-      .gated_clk(evt_low_clk)
+  tev_gated_reg #(
+      .data_t(link_word_t)
+  ) u_evt_low (
+      .clk   (clk),
+      .enable(capture_evt_low),
+      .d     (in_data),
+      .q     (header_evt_low)
   );
 
-  tev_clock_gate u_bc_gate (
-      .clk      (clk),
-      .enable   (capture_bc),
-      .gated_clk(bc_clk)
+  tev_gated_reg #(
+      .data_t(header_bc_t)
+  ) u_bc (
+      .clk   (clk),
+      .enable(capture_bc),
+      .d     ({bunch_back, bunch_ok}),
+      .q     ({header_bc_back, header_bc_ok})
   );
-
-  always_ff @(posedge header_clk) begin
-    header_evt_high <= in_data[7:0];
-    header_high_ok  <= in_data[11:8] == 4'h0;
-  end
-
-  always_ff @(posedge evt_low_clk) begin
-    header_evt_low <= in_data;
-  end
-
-  always_ff @(posedge bc_clk) begin
-    header_bc_back <= bunch_back;
-    header_bc_ok   <= bunch_ok;
-  end
 
   // ASSERTIONS
   default clocking @(posedge clk);

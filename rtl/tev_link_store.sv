@@ -121,21 +121,15 @@ module tev_link_store #(
 
   for (genvar lane = 0; lane < WordsPerLine; lane++) begin : g_assembly_lane
     localparam logic [LaneWidth-2:0] Index = (LaneWidth - 1)'(lane);
-    logic lane_clk;
 
-    tev_clock_gate u_gate (
-        .clk      (clk),
-        .enable   (word_valid && assembly_lane == Index),
-        .gated_clk(lane_clk)
+    tev_gated_reg #(
+        .data_t(link_word_t)
+    ) u_lane (
+        .clk   (clk),
+        .enable(word_valid && assembly_lane == Index),
+        .d     (word_data),
+        .q     (assembly_word[lane])
     );
-
-    link_word_t lane_word;
-
-    always_ff @(posedge lane_clk) begin
-      lane_word <= word_data;
-    end
-
-    assign assembly_word[lane] = lane_word;
   end
 
   // LINE FIFO
@@ -245,48 +239,29 @@ module tev_link_store #(
   end
 
   // PAGE REGISTERS
-  // Each is clocked only when it takes a page.
-  logic current_clk;
-  logic first_clk;
-  logic previous_clk;
-
-  tev_clock_gate u_current_gate (
-      .clk      (clk),
-      .enable   (spare_take),
-      .gated_clk(current_clk)
-  );
-
-  tev_clock_gate u_first_gate (
-      .clk      (clk),
-      .enable   (line_accept && head.first),
-      .gated_clk(first_clk)
-  );
-
-  tev_clock_gate u_previous_gate (
-      .clk      (clk),
-      .enable   (line_accept && crossing),
-      .gated_clk(previous_clk)
-  );
-
-  always_ff @(posedge current_clk or negedge rst_n) begin
+  // The current and first pages are reset, so they stay on clk with an enable.
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       current_page <= '0;
+      first_page   <= '0;
     end else begin
-      current_page <= spare_page[0];
+      if (spare_take) begin
+        current_page <= spare_page[0];
+      end
+      if (line_accept && head.first) begin
+        first_page <= spare_page[0];
+      end
     end
   end
 
-  always_ff @(posedge first_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      first_page <= '0;
-    end else begin
-      first_page <= spare_page[0];
-    end
-  end
-
-  always_ff @(posedge previous_clk) begin
-    previous_page <= current_page;
-  end
+  tev_gated_reg #(
+      .data_t(page_t)
+  ) u_previous_page (
+      .clk   (clk),
+      .enable(line_accept && crossing),
+      .d     (current_page),
+      .q     (previous_page)
+  );
 
   // CLOSE RECORDS
   // Every close of the link keeps its order in the record FIFO. A record names a
@@ -301,6 +276,11 @@ module tev_link_store #(
     logic       enabled;
     logic       has_data;
   } close_rec_t;
+
+  typedef struct packed {
+    sec_len_t len;
+    crc_t     crc;
+  } data_tail_t;
 
   localparam crc_t EmptyCrc = tev_crc_pkg::crc32_final(
       tev_crc_pkg::crc32_update16(
@@ -388,41 +368,27 @@ module tev_link_store #(
     end
   end
 
-  // Length and CRC are written at the tail, the first page at mid, each entry
-  // through its own clock gates.
+  // Length and CRC are written at the tail, the first page at mid.
   for (genvar entry = 0; entry < DataDepth; entry++) begin : g_data_entry
     localparam logic [DataPtrWidth-1:0] Index = DataPtrWidth'(entry);
-    logic tail_clk;
-    logic mid_clk;
 
-    tev_clock_gate u_tail_gate (
-        .clk      (clk),
-        .enable   (data_valid && data_tail == Index),
-        .gated_clk(tail_clk)
+    tev_gated_reg #(
+        .data_t(data_tail_t)
+    ) u_tail (
+        .clk   (clk),
+        .enable(data_valid && data_tail == Index),
+        .d     ({data_len, data_crc}),
+        .q     ({data_len_q[entry], data_crc_q[entry]})
     );
 
-    tev_clock_gate u_mid_gate (
-        .clk      (clk),
-        .enable   (sec_complete && data_mid == Index),
-        .gated_clk(mid_clk)
+    tev_gated_reg #(
+        .data_t(page_t)
+    ) u_mid (
+        .clk   (clk),
+        .enable(sec_complete && data_mid == Index),
+        .d     (first_page),
+        .q     (data_page_q[entry])
     );
-
-    sec_len_t entry_len;
-    crc_t     entry_crc;
-    page_t    entry_page;
-
-    always_ff @(posedge tail_clk) begin
-      entry_len <= data_len;
-      entry_crc <= data_crc;
-    end
-
-    always_ff @(posedge mid_clk) begin
-      entry_page <= first_page;
-    end
-
-    assign data_len_q[entry]  = entry_len;
-    assign data_crc_q[entry]  = entry_crc;
-    assign data_page_q[entry] = entry_page;
   end
 
   // CLOSE OUTPUT

@@ -1,3 +1,4 @@
 rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
 rtl/common/tev_gated_fifo.sv
 dv/link_rx/tb_clock_gate.sv

@@ -1,4 +1,4 @@
-// Unit testbench of the clock gate and the gated FIFO against flops on the core clock.
+// Unit testbench of the clock gate, the gated register and the gated FIFO.
 module tb_clock_gate;
 
   localparam int unsigned Depth = 4;
@@ -43,14 +43,33 @@ module tb_clock_gate;
     end
   end
 
-  // GATED REGISTER AND ITS REFERENCE
+  // The gate enable also pulses while clk is high, as a combinational enable may
+  // before it settles. The latch must hide these pulses from the gated clock.
+  logic        glitch;
+  logic        gate_enable;
+  int unsigned glitches;
+
+  initial glitch = 1'b0;
+
+  always @(posedge clk) begin
+    if ($urandom_range(0, 3) == 0) begin
+      #2 glitch = 1'b1;
+      glitches++;
+      #1 glitch = 1'b0;
+    end
+  end
+
+  assign gate_enable = enable || glitch;
+
+  // GATE, GATED REGISTER AND THEIR REFERENCE
   logic  gated_clk;
   word_t gated_word;
+  word_t reg_word;
   word_t enabled_word;
 
   tev_clock_gate u_gate (
       .clk      (clk),
-      .enable   (enable),
+      .enable   (gate_enable),
       .gated_clk(gated_clk)
   );
 
@@ -58,11 +77,33 @@ module tb_clock_gate;
     gated_word <= count;
   end
 
+  tev_gated_reg #(
+      .data_t(word_t)
+  ) u_reg (
+      .clk   (clk),
+      .enable(gate_enable),
+      .d     (count),
+      .q     (reg_word)
+  );
+
   always_ff @(posedge clk) begin
     if (enable) begin
       enabled_word <= count;
     end
   end
+
+  // Rising edges of the gated clocks in the current cycle
+  int unsigned gate_edges;
+  int unsigned reg_edges;
+  logic        enable_before;
+
+  always @(posedge gated_clk) gate_edges++;
+
+`ifdef SYNTHESIS
+  always @(posedge u_reg.gated_clk) reg_edges++;
+`endif
+
+  always @(posedge clk) enable_before = enable;
 
   // GATED FIFO
   logic                        out_valid;
@@ -89,15 +130,40 @@ module tb_clock_gate;
   int unsigned errors;
   int unsigned pops;
   int unsigned captures;
+  int unsigned cycles;
   bit          started;
+
+  task automatic check_word(string what, word_t seen, word_t reference);
+    if (seen !== reference) begin
+      errors++;
+      if (errors < 10) $display("%s %04h, expected %04h", what, seen, reference);
+    end
+  endtask
+
+  task automatic check_edges(string what, int unsigned seen);
+    if (seen != 32'(enable_before)) begin
+      errors++;
+      if (errors < 10) begin
+        $display("%s: %0d rising edges in cycle %0d, expected %0d", what, seen, cycles,
+                 enable_before);
+      end
+    end
+  endtask
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (started && gated_word !== enabled_word) begin
-        errors++;
-        if (errors < 10) $display("gated register %04h, expected %04h", gated_word, enabled_word);
+      cycles++;
+      if (cycles > 2) begin
+        check_edges("gated clock", gate_edges);
+`ifdef SYNTHESIS
+        check_edges("gated register clock", reg_edges);
+`endif
       end
-      if (enable) begin
+      if (started) begin
+        check_word("gated word", gated_word, enabled_word);
+        check_word("gated register", reg_word, enabled_word);
+      end
+      if (enable_before) begin
         started = 1'b1;
         captures++;
       end
@@ -105,15 +171,14 @@ module tb_clock_gate;
         errors++;
         if (errors < 10) $display("FIFO level %0d, expected %0d", level, expected.size());
       end else if (out_valid && pop_request) begin
-        if (out_data !== expected[0]) begin
-          errors++;
-          if (errors < 10) $display("FIFO word %04h, expected %04h", out_data, expected[0]);
-        end
+        check_word("FIFO word", out_data, expected[0]);
         pops++;
       end
       if (out_valid && pop_request && expected.size() != 0) void'(expected.pop_front());
       if (push_request && in_ready) expected.push_back(push_word);
     end
+    gate_edges = 0;
+    reg_edges  = 0;
   end
 
   // RUN
@@ -124,16 +189,24 @@ module tb_clock_gate;
     errors = 0;
     pops = 0;
     captures = 0;
+    cycles = 0;
+    glitches = 0;
     started = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
-    if (captures < Cycles / 4 || pops < Cycles / 4) begin
-      $display("FAIL %s: too little traffic (%0d captures, %0d pops)", test_name, captures, pops);
+    if (captures < Cycles / 4 || pops < Cycles / 4 || glitches < Cycles / 8) begin
+      $display("FAIL %s: too little traffic (%0d captures, %0d pops, %0d enable pulses)",
+               test_name, captures, pops, glitches);
     end else if (errors != 0) begin
       $display("FAIL %s: %0d mismatches", test_name, errors);
     end else begin
+`ifdef SYNTHESIS
+      $display("synthesis form: gated register and FIFO entries on the latch model");
+`else
+      $display("simulation form: gated register and FIFO entries as enable flops");
+`endif
       $display("PASS %s", test_name);
     end
     $finish;

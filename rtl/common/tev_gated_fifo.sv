@@ -1,4 +1,4 @@
-// Flop FIFO with valid/ready on both sides and one clock gate per entry.
+// Flop FIFO with valid/ready on both sides and one gated register per entry.
 module tev_gated_fifo #(
     parameter int unsigned Depth = 4,
     parameter type data_t = logic [7:0],
@@ -39,21 +39,15 @@ module tev_gated_fifo #(
   // STORAGE
   for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
     localparam logic [PtrWidth-1:0] Index = PtrWidth'(entry);
-    logic entry_clk;
 
-    tev_clock_gate u_gate (
-        .clk      (clk),
-        .enable   (push && write_ptr == Index),
-        .gated_clk(entry_clk)
+    tev_gated_reg #(
+        .data_t(data_t)
+    ) u_entry (
+        .clk   (clk),
+        .enable(push && write_ptr == Index),
+        .d     (in_data),
+        .q     (entries[entry])
     );
-
-    data_t entry_data;
-
-    always_ff @(posedge entry_clk) begin
-      entry_data <= in_data;
-    end
-
-    assign entries[entry] = entry_data;
   end
 
   // POINTERS
