@@ -8,6 +8,7 @@ rtl/tev_bld_lines.sv
 rtl/tev_bld_pack.sv
 rtl/tev_builder.sv
 rtl/tev_rdo.sv
+dv/common/tev_tb_clock.sv
 dv/builder/tb_bld_ref_pkg.sv
 dv/builder/tb_builder.sv
 dv/builder/tb_builder_min.sv

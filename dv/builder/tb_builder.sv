@@ -37,7 +37,7 @@ module tb_builder
   localparam int OpDiscard = 1;
 
   // CLOCK AND DUT SIGNALS
-  logic         clk = 1'b0;
+  logic         clk;
   logic         rst_n;  // power-on reset of both units
   logic         core_rst_n;  // run clear, builder only
   logic         bld_rst_n;  // builder: both resets
@@ -82,7 +82,7 @@ module tb_builder
   fsm_state_t   fsm_pack;
   fsm_state_t   fsm_rdo;
 
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
 
 

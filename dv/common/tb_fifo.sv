@@ -8,8 +8,7 @@ module tb_fifo;
   string             test_name;
   int unsigned       seed;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   // LANES
   tb_fifo_lane #(

@@ -33,8 +33,7 @@ module tb_ram;
   logic        [        TpWidth-1:0] tp_expected;
   logic                              tp_known;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   tev_ram_sp #(
       .Words(SpWords),

@@ -13,8 +13,7 @@ module tb_rr_arb;
   int unsigned         cycle;
   int unsigned         grants    [N];
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   tev_rr_arb #(
       .N(N)

@@ -10,7 +10,7 @@ module tb_ctrl;
   localparam int FillCycles = 12;
 
   // CLOCK, RESET AND DUT SIGNALS
-  logic                            clk = 1'b0;
+  logic                            clk;
   logic                            rst_n = 1'b0;
   logic                            bc_strobe = 1'b0;
   logic                            trig_valid = 1'b0;
@@ -46,7 +46,7 @@ module tb_ctrl;
   logic                            ack_valid = 1'b0;
   bld_ack_t                        ack = '0;
 
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   tev_ctrl #(
       .Cfg(Cfg)
@@ -427,6 +427,10 @@ module tb_ctrl;
           compare($sformatf("link_exp[%0d]", l), 256'(got), 256'(want));
         end
       end
+    end else begin
+      // The counters run on the power-on reset, so a pulse during a core reset
+      // (a run clear) would be counted.
+      compare("events in reset", 256'(events), 256'(0));
     end
   end
 

@@ -1,6 +1,7 @@
 rtl/tev_pkg.sv
 rtl/common/tev_crc_pkg.sv
 rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
 rtl/common/tev_fifo.sv
 rtl/common/tev_gated_fifo.sv
 rtl/common/tev_ram_sp.sv
@@ -8,4 +9,5 @@ rtl/tev_pattern_lane.sv
 rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
+dv/common/tev_tb_clock.sv
 dv/inject/tb_inject_link.sv

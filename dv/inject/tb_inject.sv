@@ -45,8 +45,7 @@ module tb_inject;
       .fsm          (fsm)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   string       test;
   string       test_name;

@@ -87,8 +87,7 @@ module tb_inject_link;
       .fsm          (link_fsm)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   string       test;
   string       test_name;

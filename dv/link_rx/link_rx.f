@@ -1,11 +1,13 @@
 rtl/tev_pkg.sv
 rtl/common/tev_crc_pkg.sv
 rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
 rtl/common/tev_fifo.sv
 rtl/common/tev_gated_fifo.sv
 rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
+dv/common/tev_tb_clock.sv
 dv/link_rx/tb_link_rx_pkg.sv
 dv/link_rx/tb_link_driver.sv
 dv/link_rx/tb_link_exp.sv

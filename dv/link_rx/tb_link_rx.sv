@@ -11,10 +11,7 @@ module tb_link_rx;
   logic rst_n;
   logic in_enable;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  tev_tb_clock u_clock (.clk(clk));
 
   // DEVICE UNDER TEST
   sec_len_t                     cap;

@@ -48,8 +48,7 @@ module tb_log;
       .overflow     (overflow)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   string       test;
   string       test_name;

@@ -6,6 +6,7 @@ rtl/common/tev_ram_1r1w.sv
 rtl/tev_page_alloc.sv
 rtl/tev_mem_arb.sv
 rtl/tev_desc_store.sv
+dv/common/tev_tb_clock.sv
 dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_link.sv
 dv/mem/tb_mem.sv

@@ -18,8 +18,7 @@ module tb_desc_store;
   int          trig_percent;
   int          read_percent;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   // DUT
   logic                        trig_wr_valid;

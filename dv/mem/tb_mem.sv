@@ -25,8 +25,7 @@ module tb_mem;
   int          watchdog_cycles;
   longint      cycle;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
 
   // DUT SIGNALS
   logic         [  NumLinks-1:0] page_req;

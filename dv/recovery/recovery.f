@@ -4,4 +4,6 @@ rtl/common/tev_ram_sp.sv
 rtl/tev_counters.sv
 rtl/tev_regs.sv
 rtl/tev_recovery.sv
+dv/common/tev_tb_clock.sv
+dv/common/tev_tb_apb.sv
 dv/recovery/tb_recovery.sv

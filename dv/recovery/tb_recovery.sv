@@ -52,8 +52,6 @@ module tb_recovery;
   logic       core_rst_n;
   logic       core_released;
   logic       core_clear;
-  apb_req_t   apb_req;
-  apb_rsp_t   apb_rsp;
   tev_ctl_t   ctl;
   tev_cmd_t   cmd;
   tev_rcv_t   rcv;
@@ -101,8 +99,8 @@ module tb_recovery;
   tev_regs u_regs (
       .clk              (clk),
       .rst_n            (por_rst_n),
-      .apb_req          (apb_req),
-      .apb_rsp          (apb_rsp),
+      .apb_req          (u_apb.req),
+      .apb_rsp          (u_apb.rsp),
       .ctl              (ctl),
       .cmd              (cmd),
       .rcv              (rcv),
@@ -145,8 +143,9 @@ module tb_recovery;
       .fsm                 (recovery_fsm)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_apb u_apb (.clk(clk));
 
   string           test_name;
   string           test;
@@ -464,26 +463,13 @@ module tb_recovery;
                      output logic error);
     logic expected_error;
     @(negedge clk);
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = data;
-    apb_req.pstrb = 4'b1111;
-    apb_req.pprot = '0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    #4;
+    u_apb.setup(write, addr, data, 4'b1111, '0);
+    u_apb.enable();
     first_busy = model_busy;
     first_run_active = model_run_active;
     first_irq = model_irq;
     first_dt = model_dt;
-    while (apb_rsp.pready !== 1'b1) begin
-      @(negedge clk);
-      #4;
-    end
-    rdata = apb_rsp.prdata;
-    error = apb_rsp.pslverr;
+    u_apb.wait_ready(rdata, error);
     last_access = cycle;
     if (write && addr inside {RegCmd, RegLinkReset}) begin
       expected_error = write_refused(addr, data);
@@ -492,9 +478,8 @@ module tb_recovery;
              "write %h data %h: PSLVERR %b, expected %b", addr, data, error, expected_error));
     end
     if (write && !error) write_accepted(addr, data);
-    @(posedge clk);
-    #1;
-    apb_req = '0;
+    u_apb.release_bus();
+    u_apb.req = '0;
   endtask
 
   task automatic write_reg(logic [15:0] addr, logic [31:0] data);
@@ -802,7 +787,7 @@ module tb_recovery;
     void'($urandom(seed));
     cycle = 0;
     model_valid = 1'b0;
-    apb_req = '0;
+    u_apb.req = '0;
     link_ev = '{default: '0};
     events = '0;
     halt_event = 1'b0;

@@ -2,4 +2,6 @@ rtl/tev_pkg.sv
 rtl/common/tev_ram_sp.sv
 rtl/tev_counters.sv
 rtl/tev_regs.sv
+dv/common/tev_tb_clock.sv
+dv/common/tev_tb_apb.sv
 dv/regs/tb_regs.sv

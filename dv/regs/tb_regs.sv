@@ -148,8 +148,6 @@ module tb_regs;
   // DESIGN
   logic            clk;
   logic            rst_n;
-  apb_req_t        apb_req;
-  apb_rsp_t        apb_rsp;
   tev_ctl_t        ctl;
   tev_cmd_t        cmd;
   tev_stat_t       stat;
@@ -183,8 +181,8 @@ module tb_regs;
   tev_regs u_regs (
       .clk              (clk),
       .rst_n            (rst_n),
-      .apb_req          (apb_req),
-      .apb_rsp          (apb_rsp),
+      .apb_req          (u_apb.req),
+      .apb_rsp          (u_apb.rsp),
       .ctl              (ctl),
       .cmd              (cmd),
       .rcv              (rcv),
@@ -209,8 +207,9 @@ module tb_regs;
       .irq              (irq)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_apb u_apb (.clk(clk));
 
   function automatic void fail(string reason);
     $display("FAIL %s: %s", test_name, reason);
@@ -271,8 +270,8 @@ module tb_regs;
 
   // A register read in its first access cycle, in which PREADY is low
   function automatic logic register_read_waiting();
-    return apb_req.psel && apb_req.penable && model_ready && !apb_req.pwrite &&
-        !window_forwarded(1'b0, apb_req.paddr, apb_req.pstrb) && !model_read_waited;
+    return u_apb.req.psel && u_apb.req.penable && model_ready && !u_apb.req.pwrite &&
+        !window_forwarded(1'b0, u_apb.req.paddr, u_apb.req.pstrb) && !model_read_waited;
   endfunction
 
   function automatic logic model_error(logic write, logic [15:0] addr, logic [31:0] data,
@@ -455,27 +454,27 @@ module tb_regs;
     // when its wait state has not passed yet.
     next_read_waited = 1'b0;
     if (register_read_waiting()) begin
-      model_read_value = model_read(apb_req.paddr);
+      model_read_value = model_read(u_apb.req.paddr);
       next_read_waited = 1'b1;
     end
 
     // APB
-    if (apb_req.psel && apb_req.penable && model_ready && apb_req.pwrite && !model_error(
-            1'b1, apb_req.paddr, apb_req.pwdata, apb_req.pstrb
+    if (u_apb.req.psel && u_apb.req.penable && model_ready && u_apb.req.pwrite && !model_error(
+            1'b1, u_apb.req.paddr, u_apb.req.pwdata, u_apb.req.pstrb
         )) begin
-      entry = spec(apb_req.paddr);
+      entry = spec(u_apb.req.paddr);
       case (entry.access)
-        ACCESS_RW, ACCESS_LOCKED: model_reg[apb_req.paddr/4] = apb_req.pwdata & entry.mask;
-        ACCESS_W1C: irq_clear = apb_req.pwdata & entry.mask;
+        ACCESS_RW, ACCESS_LOCKED: model_reg[u_apb.req.paddr/4] = u_apb.req.pwdata & entry.mask;
+        ACCESS_W1C: irq_clear = u_apb.req.pwdata & entry.mask;
         ACCESS_WO: begin
-          if (apb_req.paddr == RegCmd) begin
-            next_cmd.halt_clear = apb_req.pwdata[0];
-            next_cmd.builder_reset = apb_req.pwdata[1];
-            next_cmd.run_clear = apb_req.pwdata[3];
-            next_clear_pending = apb_req.pwdata[2];
-            snapshot_request = apb_req.pwdata[4];
+          if (u_apb.req.paddr == RegCmd) begin
+            next_cmd.halt_clear = u_apb.req.pwdata[0];
+            next_cmd.builder_reset = u_apb.req.pwdata[1];
+            next_cmd.run_clear = u_apb.req.pwdata[3];
+            next_clear_pending = u_apb.req.pwdata[2];
+            snapshot_request = u_apb.req.pwdata[4];
           end else begin
-            next_cmd.link_reset = apb_req.pwdata[11:0];
+            next_cmd.link_reset = u_apb.req.pwdata[11:0];
           end
         end
         default: ;
@@ -595,10 +594,10 @@ module tb_regs;
 
   function automatic win_req_t expected_window_request();
     win_req_t request;
-    request.write = apb_req.pwrite;
-    request.wdata = apb_req.pwdata;
-    request.addr = is_log_window(apb_req.paddr) ? 12'((apb_req.paddr - LogWindow) / 4) :
-        12'((apb_req.paddr - PatternWindow) / 4);
+    request.write = u_apb.req.pwrite;
+    request.wdata = u_apb.req.pwdata;
+    request.addr = is_log_window(u_apb.req.paddr) ? 12'((u_apb.req.paddr - LogWindow) / 4) :
+        12'((u_apb.req.paddr - PatternWindow) / 4);
     return request;
   endfunction
 
@@ -632,7 +631,7 @@ module tb_regs;
       log_late_valid <= 1'b0;
       inj_win_rsp_valid <= 1'b0;
       if (log_win_rsp_valid || inj_win_rsp_valid) window_answered <= 1'b1;
-      if (apb_req.psel && apb_req.penable && apb_rsp.pready) begin
+      if (u_apb.req.psel && u_apb.req.penable && u_apb.rsp.pready) begin
         window_answered  <= 1'b0;
         window_requested <= 1'b0;
       end
@@ -640,12 +639,12 @@ module tb_regs;
       // requests, checked against the APB transfer
       if (log_win_valid && inj_win_valid) fail("both windows requested");
       if ((log_win_valid && log_win_ready) || (inj_win_valid && inj_win_ready)) begin
-        if (!(apb_req.psel && apb_req.penable) || !window_forwarded(
-                apb_req.pwrite, apb_req.paddr, apb_req.pstrb
+        if (!(u_apb.req.psel && u_apb.req.penable) || !window_forwarded(
+                u_apb.req.pwrite, u_apb.req.paddr, u_apb.req.pstrb
             ))
           fail("window request without a forwarded access");
         if (window_requested) fail("access forwarded twice");
-        if (log_win_valid != is_log_window(apb_req.paddr)) fail("request on the wrong window");
+        if (log_win_valid != is_log_window(u_apb.req.paddr)) fail("request on the wrong window");
         if ((log_win_valid ? log_win_req : inj_win_req) !== expected_window_request())
           fail($sformatf(
                "window request %h, expected %h",
@@ -699,10 +698,10 @@ module tb_regs;
     cycle++;
     expected_irq = |(model_value(RegIrqStatus) & model_value(RegIrqEnable));
     expected_ready = model_ready && !register_read_waiting() &&
-        !(apb_req.psel && apb_req.penable &&
-          window_forwarded(apb_req.pwrite, apb_req.paddr, apb_req.pstrb) && !window_answered);
+        !(u_apb.req.psel && u_apb.req.penable &&
+          window_forwarded(u_apb.req.pwrite, u_apb.req.paddr, u_apb.req.pstrb) && !window_answered);
     if (rst_n === 1'b1) begin
-      if (apb_rsp.pready !== expected_ready) fail("PREADY differs from the model");
+      if (u_apb.rsp.pready !== expected_ready) fail("PREADY differs from the model");
       if (irq !== expected_irq) fail($sformatf("irq %b, expected %b", irq, expected_irq));
       if (ctl !== model_ctl()) fail($sformatf("ctl %h, expected %h", ctl, model_ctl()));
       if (cmd !== model_cmd) fail($sformatf("cmd %h, expected %h", cmd, model_cmd));
@@ -712,46 +711,27 @@ module tb_regs;
   end
 
   task automatic check_in_reset();
-    if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
+    if (u_apb.rsp.pready !== 1'b0) fail("PREADY high in reset");
     if (irq !== 1'b0) fail("irq high in reset");
     if (cmd !== '0) fail("command pulse in reset");
     if (ctl !== model_ctl()) fail("ctl not at its reset value in reset");
   endtask
 
   // APB MASTER
-  // Inputs change at the falling edge. Responses are sampled one time unit before
-  // the rising edge, and a window access waits for PREADY.
+  // Reads carry random write data and every transfer a random PPROT.
   task automatic apb_setup(logic write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe);
-    apb_req.psel = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite = write;
-    apb_req.paddr = addr;
-    apb_req.pwdata = write ? data : $urandom;
-    apb_req.pstrb = strobe;
-    apb_req.pprot = 3'($urandom);
-  endtask
-
-  task automatic apb_finish(output logic [31:0] read_data, output logic error);
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    #4;
-    while (apb_rsp.pready !== 1'b1) begin
-      @(negedge clk);
-      #4;
-    end
-    read_data = apb_rsp.prdata;
-    error = apb_rsp.pslverr;
-    @(posedge clk);
-    #1;
-    apb_req.psel = 1'b0;
-    apb_req.penable = 1'b0;
+    logic [31:0] bus_data;
+    logic [ 2:0] prot;
+    bus_data = write ? data : $urandom;
+    prot = 3'($urandom);
+    u_apb.setup(write, addr, bus_data, strobe, prot);
   endtask
 
   // Every access phase is checked against the model here, at the sample point.
   always @(negedge clk) begin
     logic expected_clear;
     #4;
-    if (rst_n && apb_req.psel && apb_req.penable && apb_rsp.pready) check_response();
+    if (rst_n && u_apb.req.psel && u_apb.req.penable && u_apb.rsp.pready) check_response();
     expected_clear = rcv.counter_clear || model_clear_pending;
     if (rst_n && counter_clear !== expected_clear)
       fail($sformatf("counter_clear %b, expected %b", counter_clear, expected_clear));
@@ -763,25 +743,26 @@ module tb_regs;
     string        access;
     access = $sformatf(
         "%s %h data %h strobe %b",
-        apb_req.pwrite ? "write" : "read",
-        apb_req.paddr,
-        apb_req.pwdata,
-        apb_req.pstrb
+        u_apb.req.pwrite ? "write" : "read",
+        u_apb.req.paddr,
+        u_apb.req.pwdata,
+        u_apb.req.pstrb
     );
-    expected_error = model_error(apb_req.pwrite, apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
-    expected_data = window_forwarded(apb_req.pwrite, apb_req.paddr, apb_req.pstrb) ?
-        model_read(apb_req.paddr) : model_read_value;
-    if (apb_rsp.pslverr !== expected_error)
-      fail($sformatf("%s: PSLVERR %b, expected %b", access, apb_rsp.pslverr, expected_error));
-    if (!apb_req.pwrite && !expected_error && apb_rsp.prdata !== expected_data)
-      fail($sformatf("%s: PRDATA %h, expected %h", access, apb_rsp.prdata, expected_data));
+    expected_error =
+        model_error(u_apb.req.pwrite, u_apb.req.paddr, u_apb.req.pwdata, u_apb.req.pstrb);
+    expected_data = window_forwarded(u_apb.req.pwrite, u_apb.req.paddr, u_apb.req.pstrb) ?
+        model_read(u_apb.req.paddr) : model_read_value;
+    if (u_apb.rsp.pslverr !== expected_error)
+      fail($sformatf("%s: PSLVERR %b, expected %b", access, u_apb.rsp.pslverr, expected_error));
+    if (!u_apb.req.pwrite && !expected_error && u_apb.rsp.prdata !== expected_data)
+      fail($sformatf("%s: PRDATA %h, expected %h", access, u_apb.rsp.prdata, expected_data));
   endtask
 
   task automatic apb_transfer(logic write, logic [15:0] addr, logic [31:0] data, logic [3:0] strobe,
                               output logic [31:0] read_data, output logic error);
     @(negedge clk);
     apb_setup(write, addr, data, strobe);
-    apb_finish(read_data, error);
+    u_apb.finish(read_data, error);
   endtask
 
   task automatic write_expect(logic [15:0] addr, logic [31:0] data, logic expected_error,
@@ -842,7 +823,7 @@ module tb_regs;
     fsm = random_fsm();
     if (chance(100)) rcv.busy = !rcv.busy;
     // A run clear starts only after the write that requests it has completed.
-    if (chance(50) && (rcv.run_clear_active || !apb_req.psel)) begin
+    if (chance(50) && (rcv.run_clear_active || !u_apb.req.psel)) begin
       rcv.run_clear_active = !rcv.run_clear_active;
     end
     rcv.builder_reset_done = chance(event_permille / 8);
@@ -882,8 +863,8 @@ module tb_regs;
   end
 
   task automatic reset_block();
-    rst_n   = 1'b0;
-    apb_req = '0;
+    rst_n = 1'b0;
+    u_apb.req = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1353,21 +1334,21 @@ module tb_regs;
     // reset during the access phase of a write
     apb_setup(1'b1, RegHaltMask, 32'h0000_FFFF, 4'b1111);
     @(negedge clk);
-    apb_req.penable = 1'b1;
+    u_apb.req.penable = 1'b1;
     #2;
     rst_n = 1'b0;
     #1;
-    if (apb_rsp.pready !== 1'b0) fail("PREADY high after reset asserted");
+    if (u_apb.rsp.pready !== 1'b0) fail("PREADY high after reset asserted");
     if (irq !== 1'b0) fail("irq high after reset asserted");
     repeat (2) @(negedge clk);
-    apb_req = '0;
+    u_apb.req = '0;
     repeat (2) @(negedge clk);
 
     // first cycle after reset: setup phase of a read
     rst_n = 1'b1;
     quiet_inputs();
     apb_setup(1'b0, RegId, 0, 4'b0000);
-    apb_finish(read_data, error);
+    u_apb.finish(read_data, error);
     if (error || read_data !== 32'h5445_5642) fail("ID read in the first cycle after reset");
     read_expect(RegHaltMask, 0);
     read_expect(RegLinkEn, 32'h0000_0FFF);
@@ -1383,11 +1364,11 @@ module tb_regs;
     #3;
     rst_n = 1'b0;
     @(negedge clk);
-    apb_req = '0;
+    u_apb.req = '0;
     @(negedge clk);
     rst_n = 1'b1;
     apb_setup(1'b1, RegOrbitLen, 32'd100, 4'b1111);
-    apb_finish(read_data, error);
+    u_apb.finish(read_data, error);
     if (error) fail("locked write refused in the first cycle after reset");
     read_expect(RegOrbitLen, 100);
 
@@ -1396,17 +1377,17 @@ module tb_regs;
     @(negedge clk);
     apb_setup(1'b0, RegRunCycles, 0, 4'b0000);
     @(negedge clk);
-    apb_req.penable = 1'b1;
+    u_apb.req.penable = 1'b1;
     #1;
     rst_n = 1'b0;
     #1;
-    if (apb_rsp.pready !== 1'b0) fail("PREADY high in reset");
+    if (u_apb.rsp.pready !== 1'b0) fail("PREADY high in reset");
     #1;
-    apb_req = '0;
+    u_apb.req = '0;
     @(negedge clk);
     rst_n = 1'b1;
     apb_setup(1'b1, RegCmd, CmdHaltClear, 4'b1111);
-    apb_finish(read_data, error);
+    u_apb.finish(read_data, error);
     if (error || cmd !== tev_cmd_t
 '{run_clear: 1'b0, halt_clear: 1'b1, builder_reset: 1'b0, link_reset: '0}
         )
@@ -1425,7 +1406,7 @@ module tb_regs;
       idle(2);
       apb_setup(write[0], RegLinkEn, 32'h0000_0123, 4'b1111);
       fork
-        apb_finish(read_data, error);
+        u_apb.finish(read_data, error);
         begin
           @(negedge clk);
           rst_n = 1'b1;
@@ -1592,7 +1573,7 @@ module tb_regs;
       write_expect(PatternWindow + 16'h0804, 32'h0000_1234, 1'b0);
       begin
         idle(40);
-        if (apb_rsp.pready !== 1'b0) fail("pattern access served during a run clear");
+        if (u_apb.rsp.pready !== 1'b0) fail("pattern access served during a run clear");
         rcv.run_clear_active = 1'b0;
       end
     join
