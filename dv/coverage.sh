@@ -16,9 +16,13 @@ least once. Exclusions are read from dv/coverage_waivers.txt, one a line:
   <file> * <reason>                 leaves out the whole file
   <file> "<source text>" <reason>   leaves out the points that start on every line
                                     containing the text
-The last line is "COVERAGE lines=<pct>% target=90% PASS|MISS". PASS also needs at
-least one cover point and every cover point hit. Exit status: 0 PASS, 1 MISS, 2 a test failed, a waiver is stale or a
-file could not be measured.
+  <file> bin=<bin> <reason>         leaves out the cover point of that file with that
+                                    bin name (or cover label)
+The run is also the pass/fail run of the tests: dv/known_issues.list is honoured as
+in dv/run.sh. The last line is "COVERAGE lines=<pct>% target=90% PASS|MISS". PASS
+also needs at least one cover point and every cover point hit. Exit status: 0 PASS,
+1 MISS, 2 a test failed, a waiver is stale or hit, or a file or point could not be
+measured or parsed.
 EOF
 }
 
@@ -69,6 +73,20 @@ if ((status != 0)); then
   broken=1
 fi
 
+# The run must end with its summary, and every test must have a verdict.
+if ! summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$out/run.txt"); then
+  echo "coverage: no summary line in the output of dv/run.sh"
+  broken=1
+else
+  verdicts=$(grep -cE '^(PASS|FAIL|XFAIL|XPASS) ' "$out/run.txt") || true
+  read -r passed _ failed _ <<<"$summary"
+  xfailed=$(grep -cE '^XFAIL ' "$out/run.txt") || true
+  if ((verdicts != passed + failed + xfailed)); then
+    echo "coverage: $verdicts verdicts for $passed passed, $failed failed and $xfailed xfail"
+    broken=1
+  fi
+fi
+
 # Only tests that passed contribute. A failing test may have stopped before writing
 # its data, or written the data of a run that went wrong.
 inputs=()
@@ -102,10 +120,14 @@ verilator_coverage --write "$out/merged.dat" "$out/flat.dat" >/dev/null
 declare -A file_waived=()
 whole_file='^([^ ]+) +[*] +[^ ]'
 some_lines='^([^ ]+) +"([^"]+)" +[^ ]'
+one_bin='^([^ ]+) +bin=([^ ]+) +[^ ]'
 : >"$out/waived.txt"
+: >"$out/cover_waivers.txt"
 while IFS= read -r entry; do
   [[ -z $entry || $entry == \#* ]] && continue
-  if [[ $entry =~ $whole_file ]]; then
+  if [[ $entry =~ $one_bin ]]; then
+    echo "${BASH_REMATCH[1]} ${BASH_REMATCH[2]}" >>"$out/cover_waivers.txt"
+  elif [[ $entry =~ $whole_file ]]; then
     file_waived[${BASH_REMATCH[1]}]=1
   elif [[ $entry =~ $some_lines ]]; then
     file=${BASH_REMATCH[1]} text=${BASH_REMATCH[2]}
@@ -178,18 +200,38 @@ for file in "${measured[@]}"; do
     "$(awk -v h="$hit" -v n="$lines" 'BEGIN { printf "%.1f", n ? 100 * h / n : 0 }')"
 done
 
-# USER COVER POINTS
-# Cover statements of the RTL and the testbenches, merged over instances
-awk -F"'" '/\x01t\x02user\x01/ {
+# COVER POINTS
+# Cover statements of the RTL and the testbenches, and every bin of the testbench
+# covergroups (coverpoint and cross bins), merged over instances. A point is named by
+# file, line and its label or bin.
+awk -F"'" -v waivers="$out/cover_waivers.txt" '
+  BEGIN { while ((getline entry < waivers) > 0) { split(entry, part, " "); waived[part[1] " " part[2]] = 1 } }
+  /\x01t\x02(user|covergroup)\x01/ {
+    delete point
     fields = split($2, field, "\x01")
     for (i = 2; i <= fields; i++) { split(field[i], pair, "\x02"); point[pair[1]] = pair[2] }
+    if (point["f"] == "" || point["l"] == "" || $NF !~ /^ *[0-9]+ *$/) { print "BROKEN " $0; next }
+    name = point["t"] == "user" ? point["o"] : point["bin"]
+    if ((point["f"] " " name) in waived) {
+      used[point["f"] " " name] = 1
+      if ($NF + 0 > 0) print "waived cover point hit, so it is reachable: " point["f"] ":" point["l"] " " name
+      else waived_total++
+      next
+    }
     total++
     if ($NF + 0 > 0) hit++
-    else print "cover point not hit: " point["f"] ":" point["l"] " " point["o"]
+    else print "cover point not hit: " point["f"] ":" point["l"] " " name
   }
-  END { print "COVER " hit + 0 " " total + 0 }' "$out/merged.dat" >"$out/cover.txt"
+  END {
+    for (key in waived) if (!(key in used)) print "BROKEN cover waiver matches no point: " key
+    print "COVER " hit + 0 " " total + 0 " " waived_total + 0
+  }' "$out/merged.dat" >"$out/cover.txt"
 grep -v '^COVER ' "$out/cover.txt" || true
-read -r _ cover_hit cover_total < <(grep '^COVER ' "$out/cover.txt")
+if grep -qE '^(BROKEN|waived cover point hit)' "$out/cover.txt"; then
+  broken=1
+fi
+read -r _ cover_hit cover_total cover_waived < <(grep '^COVER ' "$out/cover.txt")
+echo "waived cover points: $cover_waived"
 
 percent=$(awk -v h="$total_hit" -v n="$total_lines" 'BEGIN { printf "%.1f", n ? 100 * h / n : 0 }')
 echo "TOTAL rtl lines $total_hit/$total_lines, cover points $cover_hit/$cover_total, tests ${#inputs[@]}"

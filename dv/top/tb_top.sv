@@ -1,8 +1,5 @@
 `timescale 1ns / 1ps
 
-// Top-level testbench: the block, link, trigger, DAQ and APB models, the reference
-// model and the scoreboard. +TEST=<name> selects a test, +SEED=<n> its random seed.
-// Built with +define+NO_DUT, a loop-back of the model stands in for the block.
 module tb_top;
 
   import tev_pkg::*;
@@ -38,26 +35,6 @@ module tb_top;
 
   always @(negedge clk) bc_strobe <= ~bc_strobe;
 
-  // BUSY AGAINST THE MODEL'S TIMELINE (reported, not failed: the model has no latencies)
-  longint busy_differ_cycles;
-  longint busy_differ_start;
-  int busy_differ_reports;
-
-  always @(posedge clk) begin
-    if (u_model.filled && busy !== u_model.model_busy) begin
-      if (busy_differ_start < 0) busy_differ_start = cycle;
-      busy_differ_cycles++;
-    end else if (busy_differ_start >= 0) begin
-      if (cycle - busy_differ_start > 16 && busy_differ_reports < 20) begin
-        busy_differ_reports++;
-        $display(
-            "NOTE busy differs from the model from cycle %0d for %0d cycles (design %b, model causes %b)",
-            busy_differ_start, cycle - busy_differ_start, !busy, u_model.model_causes);
-      end
-      busy_differ_start = -1;
-    end
-  end
-
   always @(posedge clk) begin
     cycle++;
     if (u_model.sync_second && busy) busy_cycles++;
@@ -68,7 +45,6 @@ module tb_top;
   end
 
   // DESIGN
-`ifndef NO_DUT
   tev_top u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -85,20 +61,6 @@ module tb_top;
       .busy      (busy),
       .irq       (irq)
   );
-`else
-  tev_top_loopback u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .apb_req  (apb_req),
-      .apb_rsp  (apb_rsp),
-      .rdo_valid(rdo_valid),
-      .rdo_word (rdo_word),
-      .rdo_ready(rdo_ready),
-      .pause    (pause),
-      .busy     (busy),
-      .irq      (irq)
-  );
-`endif
 
   // MODELS
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
@@ -142,8 +104,11 @@ module tb_top;
       .trig_valid(trig_valid),
       .trig_msg  (trig_msg),
       .apb_req   (apb_req),
+      .rdo_valid (rdo_valid),
+      .rdo_word  (rdo_word),
       .rdo_ready (rdo_ready),
-      .pause     (pause)
+      .pause     (pause),
+      .busy      (busy)
   );
 
   tev_scoreboard u_scoreboard (
@@ -166,6 +131,21 @@ module tb_top;
       .rst_n  (rst_n),
       .apb_req(apb_req),
       .apb_rsp(apb_rsp)
+  );
+
+  // COVER POINTS
+  tev_cov #(
+      .NumLinks(NumLinks),
+      .NumSlots(NumSlots)
+  ) u_cov (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .busy     (busy),
+      .apb_req  (apb_req),
+      .apb_rsp  (apb_rsp),
+      .rdo_valid(rdo_valid),
+      .pause    (pause),
+      .link_in  (link_in)
   );
 
   // RESULT
@@ -219,9 +199,9 @@ module tb_top;
     end
     if (reason != "") u_model.print_state();
     $display(
-        "fragments compared %0d, aborted %0d, L0 taken %0d refused %0d, cycles %0d, busy differs %0d",
+        "fragments compared %0d, aborted %0d, L0 taken %0d refused %0d, cycles %0d, busy outside its bounds %0d",
         u_scoreboard.compared, u_scoreboard.aborted, u_model.l0_taken, u_model.l0_refused, cycle,
-        busy_differ_cycles);
+        u_model.busy_errors);
     if (reason == "") begin
       $display("PASS %s", print_name);
       $finish;
@@ -561,7 +541,7 @@ module tb_top;
   // APB WITH THE MODEL'S EXPECTED PSLVERR
   task automatic apb_write(logic [15:0] addr, logic [31:0] data);
     bit refused;
-    refused = u_model.write_refused(addr, data, 4'hF);
+    refused = u_model.write_refused(addr, data, 4'hF, 2);
     if (addr == RegLinkTimeout && !refused) tb_link_timeout = data[15:0];
     u_apb.write(addr, data, refused);
   endtask
@@ -609,11 +589,21 @@ module tb_top;
     polls = 0;
     do begin
       u_apb.read(RegStatus, status, 0);
+      check_fill_status(status);
       polls++;
     end while (!status[StatusFillDone] && polls < 2000);
     if (!status[StatusFillDone]) fail("STATUS.FILL_DONE never set");
-    u_model.note_fill_done();
     check_fill_pages();
+  endtask
+
+  // STATUS.FILL_DONE against the model's fill time, in the first access cycle of the read
+  task automatic check_fill_status(logic [31:0] status);
+    check(status[StatusFillDone] == u_model.read_filled, $sformatf(
+          "STATUS.FILL_DONE %b in model cycle %0d, the model ends the fill in cycle %0d",
+          status[StatusFillDone],
+          u_model.read_cycle,
+          u_model.fill_done_cycle
+          ));
   endtask
 
   task automatic check_fill_pages();
@@ -641,8 +631,6 @@ module tb_top;
     if (busy) fail($sformatf("busy still high %0d cycles after the run started", limit));
   endtask
 
-  // The model does not time the fall of busy after a register write, so the first L0
-  // keeps clear of it.
   task automatic start_run();
     apb_write(RegCtrl, 32'h1 << CtrlRunEn);
     wait_busy_low();
@@ -651,12 +639,14 @@ module tb_top;
 
   task automatic boot();
     reset_block();
+    repeat (2) @(posedge clk);
     wait_fill();
   endtask
 
   // DRAIN
   function automatic bit all_idle();
-    return u_trig.idle() && links_idle() && u_model.in_flight == 0 && u_model.order.size() == 0 &&
+    return trig_requests.size() == 0 && u_trig.idle() && links_idle() && u_model.in_flight == 0 &&
+        u_model.order.size() == 0 &&
         u_model.exp_ids.size() == 0 && !u_sink.in_fragment &&
         u_sink.fragments_done == u_scoreboard.next_fragment;
   endfunction
@@ -703,10 +693,37 @@ module tb_top;
     end
   endtask
 
+  // Dead-time counters as the model holds them in the first access cycle of the read
+  task automatic check_dead_time();
+    string names[6] = '{"DT_SLOT", "DT_PAGE", "DT_HALT", "DT_FORCED", "DT_RECOVERY", "DT_TOTAL"};
+    logic [15:0] addr;
+    logic [31:0] value;
+    for (int index = 0; index <= int'(NumBusyCauses); index++) begin
+      addr = index == int'(NumBusyCauses) ? RegDtTotal : RegDtSlot + 16'(4 * index);
+      apb_read(addr, value);
+      if (longint'(value) < u_model.read_dt_low[index] || longint'(value) > u_model.read_dt_high[index])
+        fail($sformatf(
+             "%s = %0d in model cycle %0d, model %0d to %0d",
+             names[index],
+             value,
+             u_model.read_cycle,
+             u_model.read_dt_low[index],
+             u_model.read_dt_high[index]
+             ));
+    end
+    apb_read(RegRunCycles, value);
+    check(longint'(value) == u_model.read_run_cycles, $sformatf(
+          "RUN_CYCLES = %0d in model cycle %0d, model %0d",
+          value,
+          u_model.read_cycle,
+          u_model.read_run_cycles
+          ));
+  endtask
+
   task automatic check_counters(bit expect_idle = 1);
     logic [31:0] value;
     longint low;
-    expect_range(RegDtTotal, busy_cycles - 4, busy_cycles + 4, "DT_TOTAL against the busy port");
+    check_dead_time();
     for (int code = 1; code < 14; code++) begin
       expect_range(RegViolCount + 16'(4 * code), u_model.viol_count[code], u_model.viol_count[code],
                    $sformatf("VIOL_COUNT[%0d]", code));
@@ -718,12 +735,10 @@ module tb_top;
                      "LINK_ERR[%0d][%0d]", link, kind));
       end
     end
-    expect_range(RegEventsRead, u_model.events_read, u_model.events_read + u_model.events_aborted,
-                 "EVENTS_READ");
+    expect_range(RegEventsRead, u_model.events_read, u_model.events_read, "EVENTS_READ");
     expect_range(RegEventsDiscarded, u_model.events_discarded, u_model.events_discarded,
                  "EVENTS_DISCARDED");
-    expect_range(RegL0WhileBusy, u_model.l0_while_busy - u_model.l0_while_busy_unsure,
-                 u_model.l0_while_busy + u_model.l0_while_busy_unsure, "L0_WHILE_BUSY");
+    expect_range(RegL0WhileBusy, u_model.l0_while_busy, u_model.l0_while_busy, "L0_WHILE_BUSY");
     apb_read(RegIrqStatus, value);
     check(value[IrqViolation] == u_model.irq_status[IrqViolation], $sformatf(
           "IRQ_STATUS.VIOLATION %b, model %b", value[IrqViolation], u_model.irq_status[IrqViolation]
@@ -953,6 +968,7 @@ module tb_top;
   event test_start;
 
   `include "tb_top_tests.svh"
+  `include "tb_top_cov_tests.svh"
 
   // MAIN
   initial begin
@@ -969,9 +985,6 @@ module tb_top;
     end
     cycle = 0;
     busy_cycles = 0;
-    busy_differ_cycles = 0;
-    busy_differ_start = -1;
-    busy_differ_reports = 0;
     tb_errors = 0;
     tb_first_error = "";
     finished = 0;

@@ -53,7 +53,7 @@ endtask
 // must agree, and the design must answer the same.
 task automatic request_write(logic [15:0] addr, logic [31:0] data, bit refused, string name);
   bit model_refused;
-  model_refused = u_model.write_refused(addr, data, 4'hF);
+  model_refused = u_model.write_refused(addr, data, 4'hF, 2);
   check(model_refused == refused, $sformatf(
         "model check: %s refused %b, expected %b", name, model_refused, refused));
   u_apb.write(addr, data, refused);
@@ -83,12 +83,31 @@ task automatic busy_episode(string what, int rise_limit, int fall_limit, output 
   length = cycle - start;
 endtask
 
+// STATUS.RECOVERY_BUSY against the model's window for the end of the request
+task automatic check_recovery_status(logic [31:0] value, string what);
+  if (value[StatusBitRecoveryBusy] && !u_model.read_recovery_high)
+    fail($sformatf(
+         "%s: STATUS.RECOVERY_BUSY high in model cycle %0d, after the latest end %0d",
+         what,
+         u_model.read_cycle,
+         u_model.request_end_high
+         ));
+  if (!value[StatusBitRecoveryBusy] && u_model.read_recovery_low)
+    fail($sformatf(
+         "%s: STATUS.RECOVERY_BUSY low in model cycle %0d, before the earliest end %0d",
+         what,
+         u_model.read_cycle,
+         u_model.request_end_low
+         ));
+endtask
+
 task automatic wait_recovery_idle(string what, int limit = 4000);
   logic [31:0] value;
   longint start;
   start = cycle;
   do begin
     apb_read(RegStatus, value);
+    check_recovery_status(value, what);
   end while (value[StatusBitRecoveryBusy] && cycle - start < limit);
   check(!value[StatusBitRecoveryBusy], $sformatf(
         "%s: STATUS.RECOVERY_BUSY still set after %0d cycles", what, limit));
@@ -118,7 +137,6 @@ endtask
 task automatic run_clear_finish(int limit = RunClearLimit);
   longint length;
   busy_episode("run clear", 8, limit, length);
-  u_model.run_clear_over();
   busy_cycles = 0;
   $display("run clear: %0d cycles from the write to busy low", cycle - run_clear_cycle);
 endtask
@@ -290,11 +308,9 @@ task automatic test_link_reset_alone();
   while (now() < start + 450) @(posedge clk);
   check(u_model.lk_open[5] >= 0, "stimulus: link 5 has no open section");
 
-  u_model.recovery_hold = 1;
   request_write(RegLinkReset, 32'h1 << 5, 0, "LINK_RESET");
   busy_episode("link reset", 8, 2000, length);
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
 
   // first cycle after: the next section of link 5, an L0 and a read
   words = {};
@@ -347,11 +363,9 @@ task automatic test_builder_reset_alone();
   end
   check(u_sink.in_fragment, "stimulus: the first fragment never started");
 
-  u_model.recovery_hold = 1;
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 0, "BUILDER_RESET");
   busy_episode("builder reset", 8, 4000, length);
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
 
   // first cycle after: link 0 of the third event, an L0 and a read
   words = {};
@@ -415,7 +429,6 @@ task automatic test_run_clear_during_builder_reset();
   logic [31:0] value;
   boot();
   long_discard(fields);
-  u_model.recovery_hold = 1;
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 0, "BUILDER_RESET");
   request_write(RegCmd, 32'h1 << CmdBitRunClear, 1, "RUN_CLEAR during the builder reset");
   apb_read(RegStatus, value);
@@ -425,7 +438,6 @@ task automatic test_run_clear_during_builder_reset();
       $sformatf("STATUS %08h during the builder reset after a refused run clear", value));
   wait_recovery_idle("builder reset");
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
   apb_read(RegIrqStatus, value);
   check(value[IrqBuilderResetDone] && !value[IrqBitRunClearDone], $sformatf(
         "IRQ_STATUS %08h after the builder reset", value));
@@ -452,12 +464,10 @@ task automatic test_run_clear_during_link_reset();
   start_run();
   events_long(fields, 2, now() + 2, 40, 400, 500);
   wait_mid_traffic('1, 0);
-  u_model.recovery_hold = 1;
   request_write(RegLinkReset, 32'hFFF, 0, "LINK_RESET of every link");
   request_write(RegCmd, 32'h1 << CmdBitRunClear, 1, "RUN_CLEAR during the link reset");
   wait_recovery_idle("link reset");
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
   apb_read(RegIrqStatus, value);
   check(value[IrqLinkResetDone] && !value[IrqBitRunClearDone], $sformatf(
         "IRQ_STATUS %08h after the link reset", value));
@@ -534,7 +544,6 @@ task automatic test_builder_reset_daq_stuck();
     if (u_model.events[u_model.read_id].mask[link])
       pages += pages_of(u_model.events[u_model.read_id].length[link]);
   end
-  u_model.recovery_hold = 1;
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 0, "BUILDER_RESET");
   busy_episode("builder reset with rdo_ready low", 8, 10000, length);
   $display("builder reset with rdo_ready low: busy for %0d cycles, bound %0d", length,
@@ -542,7 +551,6 @@ task automatic test_builder_reset_daq_stuck();
   check(length <= 200 + 20 * pages + 4, $sformatf(
         "builder reset took %0d cycles, more than 200 + 20 P with P = %0d", length, pages));
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
   apb_read(RegSlots, value);
   check(value[3:0] == NumSlots - u_model.in_flight, $sformatf(
         "SLOTS %0d after the builder reset, model %0d", value[3:0], NumSlots - u_model.in_flight));
@@ -592,11 +600,9 @@ task automatic test_link_reset_during_readout();
   check(u_model.read_active && u_model.read_word < last_word,
         "stimulus: the readout left the section of link 7");
   check(u_model.lk_open[7] >= 0, "stimulus: link 7 has no section open");
-  u_model.recovery_hold = 1;
   request_write(RegLinkReset, 32'h1 << 7, 0, "LINK_RESET of link 7");
   wait_recovery_idle("link reset");
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
   daq_always_ready();
   drain();
   check(u_scoreboard.compared == 2, $sformatf("%0d fragments, expected 2", u_scoreboard.compared));
@@ -639,27 +645,24 @@ task automatic test_recovery_refused();
   // during a builder reset that waits for a discard
   apb_write(RegCtrl, 32'h0);
   long_discard(fields);
-  u_model.recovery_hold = 1;
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 0, "BUILDER_RESET");
   refused_requests("a builder reset");
   wait_recovery_idle("builder reset");
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
 
-  // during a link reset of every link with sections open
-  while (u_model.discard_active) @(posedge clk);
+  // during a link reset of every link with sections open, once the discard has surely
+  // returned its pages, so that the L0s do not depend on when it did
+  while (u_model.windows.size() > 0) @(posedge clk);
   set_reserve(1, 0);
   begin
     l0_fields_t list[$];
     events_long(list, 2, now() + 2, 40, 1500, 2000);
     wait_mid_traffic('1, 0);
   end
-  u_model.recovery_hold = 1;
   request_write(RegLinkReset, 32'hFFF, 0, "LINK_RESET of every link");
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 1, "BUILDER_RESET during a link reset");
   wait_recovery_idle("link reset");
   u_model.recovery_over();
-  u_model.recovery_hold = 0;
   drain();
   check_counters();
 endtask
@@ -889,8 +892,8 @@ endfunction
 
 int stamp_errors;
 
-// The model counts the cycles with RUN_EN from its own view of CTRL and from the cycle
-// in which the test sees a run clear end, so an offset of a few cycles is allowed.
+// The log model counts the cycles with RUN_EN from its own view of CTRL, which is not
+// aligned to the cycle with the register, so an offset of a few cycles is allowed.
 task automatic check_stamp(int index, logic [20:0] stamp, string where);
   int difference;
   difference = int'(stamp) - int'(21'(u_ref_log.entries[index].run_cycles));
@@ -1232,6 +1235,19 @@ task automatic check_quiet_fields(snapshot_t snapshot, string when);
         "snapshot %s: allocator and recovery %02h", when, snapshot[143:136]));
 endtask
 
+// The builder fields while a fragment is held inside a long payload with no discard
+// queued: fetch IDLE, line fetch READ, packer SECTION, readout OPEN
+task automatic check_readout_fields(snapshot_t snapshot, string when);
+  check(snapshot[123:120] == 4'd0, $sformatf(
+        "snapshot %s: fetch state %0d, expected 0 (IDLE)", when, snapshot[123:120]));
+  check(snapshot[125:124] == 2'd2, $sformatf(
+        "snapshot %s: line fetch %0h, expected 2 (READ) in bits 1:0", when, snapshot[127:124]));
+  check(snapshot[131:128] == 4'd2, $sformatf(
+        "snapshot %s: packer %0h, expected 2 (SECTION) and bit 3 clear", when, snapshot[131:128]));
+  check(snapshot[135:132] == 4'd1, $sformatf(
+        "snapshot %s: readout %0h, expected 1 (OPEN) and bit 3 clear", when, snapshot[135:132]));
+endtask
+
 task automatic test_snapshot();
   l0_fields_t fields[4];
   link_in_t words[$];
@@ -1261,12 +1277,15 @@ task automatic test_snapshot();
     if (index == 2) plan_mask = 12'hFFE;
     send_event(fields[index], start + 40 * index, 100, TRIG_L1A, 1200, TRIG_L2A, 100);
   end
-  while (!(u_sink.in_fragment && u_sink.current.size() >= 200) && now() < start + 20000)
+  while (!(u_sink.in_fragment && u_sink.current.size() >= 150) && now() < start + 20000)
     @(posedge clk);
   daq_backpressure(0, 0, 1);
   fields[3] = new_l0();
   trig_at(now() + 2, TRIG_L0, fields[3]);
-  repeat (40) @(posedge clk);
+  repeat (70) @(posedge clk);
+  check(u_sink.current.size() + 64 <= HeaderWords +
+            (u_model.exp_words[u_model.exp_ids[0]][8][11:0] + 1) / 2,
+        "stimulus: the stream is not held 64 words before the END word of link 0");
   model_slot_states(expected);
   check(
       expected[SlotReadout] == 1 && expected[SlotStored] == 1 && expected[SlotAcquire] == 1 &&
@@ -1276,6 +1295,7 @@ task automatic test_snapshot();
   read_snapshot(snapshot);
   check_slot_states(snapshot, expected, "with four events");
   check_quiet_fields(snapshot, "with four events");
+  check_readout_fields(snapshot, "with four events");
 
   // a halt captures and freezes; a later request is ignored without an error
   apb_write(RegHaltMask, 32'h1 << VIOL_ORPHAN);
@@ -1286,6 +1306,7 @@ task automatic test_snapshot();
   read_snapshot(halted_snapshot);
   check_slot_states(halted_snapshot, expected, "at the halt");
   check_quiet_fields(halted_snapshot, "at the halt");
+  check_readout_fields(halted_snapshot, "at the halt");
   words = {};
   build_section(words, fields[2].evt, aligned(fields[2].bc, 0), 100, plain(0));
   link_add(0, now() + 2, words);
@@ -1324,7 +1345,154 @@ task automatic test_snapshot();
   check_counters();
 endtask
 
+
+// BUSY AND COUNTERS AROUND REGISTER WRITES
+// Every cause set and cleared by a write, with the busy port checked against the
+// model in every cycle and the dead-time counters read right after a counter clear.
+task automatic test_busy_registers();
+  l0_fields_t fields[$];
+  l0_fields_t orphan;
+  logic [31:0] value;
+  boot();
+  start_run();
+
+  // forced
+  apb_write(RegCtrl, 32'h1 << CtrlRunEn | 32'h1 << CtrlForceBusy);
+  repeat (30) @(posedge clk);
+  apb_write(RegCtrl, 32'h1 << CtrlRunEn);
+  repeat (30) @(posedge clk);
+
+  // a page reserve and a link mask that raise and clear the page cause at idle
+  set_reserve(1, 400);
+  repeat (20) @(posedge clk);
+  apb_write(RegLinkEn, 32'h00F);
+  repeat (20) @(posedge clk);
+  apb_write(RegLinkEn, 32'hFFF);
+  set_reserve(1, 96);
+  repeat (20) @(posedge clk);
+
+  // a slot reserve of seven with one event in flight
+  fields.push_back(new_l0());
+  trig_at(now() + 2, TRIG_L0, fields[0]);
+  repeat (20) @(posedge clk);
+  set_reserve(7, 96);
+  repeat (20) @(posedge clk);
+  set_reserve(6, 96);
+  repeat (20) @(posedge clk);
+  trig_at(now() + 2, TRIG_L1R, fields[0]);
+  repeat (20) @(posedge clk);
+  set_reserve(1, 96);
+
+  // halt and halt clear
+  apb_write(RegHaltMask, 32'h1 << VIOL_ORPHAN);
+  orphan = spare_fields(24'h66_0000);
+  trig_at(now() + 2, TRIG_L1A, orphan);
+  repeat (30) @(posedge clk);
+  check(u_model.halted, "model check: the orphan did not halt the run");
+  request_write(RegCmd, 32'h1 << CmdHaltClear, 0, "HALT_CLEAR");
+  repeat (20) @(posedge clk);
+  apb_write(RegHaltMask, 32'h0);
+
+  // a counter clear, then the counters read back to back and later
+  counter_clear();
+  check_dead_time();
+  repeat (37) @(posedge clk);
+  check_dead_time();
+  apb_write(RegCtrl, 32'h0);
+  repeat (25) @(posedge clk);
+  check_dead_time();
+  apb_write(RegCtrl, 32'h1 << CtrlRunEn);
+  repeat (25) @(posedge clk);
+  short_run(6);
+  drain();
+  check_counters();
+endtask
+
+// RESET, THEN A READ WHOSE SETUP PHASE IS THE LAST CYCLE OF RESET
+// The first cycle after reset takes the place of its setup phase, with one more wait
+// state, and the read returns STATUS of the second cycle after reset.
+task automatic test_reset_first_access();
+  logic [31:0] value;
+  reset_block();
+  u_apb.extra_waits = 1;
+  u_apb.read(RegStatus, value, 0);
+  u_apb.extra_waits = 0;
+  check(u_model.read_cycle == u_model.first_cycle + 1, $sformatf(
+        "stimulus: the read's access phase is model cycle %0d, first cycle after reset %0d",
+        u_model.read_cycle, u_model.first_cycle));
+  check(value[StatusFillDone] == 0 && value[StatusBusy] == 1, $sformatf(
+        "STATUS %08h in the first cycle after reset", value));
+  wait_fill();
+  start_run();
+  short_run(3);
+  drain();
+  check_counters();
+endtask
+
+// A PATTERN ACCESS HELD BY A RUN CLEAR, AT THE SPECIFICATION'S LONGEST WAIT
+task automatic test_run_clear_pattern_wait();
+  logic [31:0] value;
+  int expected;
+  boot();
+  pattern_fill(7, 4);
+  start_run();
+  apb_write(RegCmd, 32'h1 << CmdBitRunClear);
+  u_apb.read(RegPattern + 16'(16'h0400 * 7 + 4), value, 0);
+  expected = int'(u_model.request_end_high + 3 - u_model.read_cycle);
+  check(u_apb.last_waits == expected, $sformatf(
+        "pattern read in a run clear: PREADY after %0d wait cycles, expected %0d",
+        u_apb.last_waits, expected));
+  check(u_apb.last_waits >= RunClearCycles - 4, $sformatf(
+        "stimulus: the pattern read waited only %0d cycles", u_apb.last_waits));
+  check(value == u_ref_inject.pattern_value(7, 1), $sformatf(
+        "PATTERN[7][1] reads %08h after the run clear, written %08h", value,
+        u_ref_inject.pattern_value(7, 1)));
+  u_apb.write(RegPattern + 16'(16'h0400 * 7 + 8), 32'h0000_5A5A, 0);
+  feature_expect(RegPattern + 16'(16'h0400 * 7 + 8), '1, 32'h0000_5A5A, "PATTERN[7][2]");
+  short_run(3);
+  drain();
+  check_counters();
+endtask
+
+// PLAYED SECTIONS MET BY AN L2 REJECT AND BY THEIR LINK DEADLINE
+// Lanes 0 to 5 play sections longer than the link timeout, lanes 6 to 11 shorter
+// ones. Accepted events end with six TIMEOUT sections, rejected events are rejected
+// while every lane plays. Payload words come every 16 cycles and the deadline falls
+// near the middle of a gap, so the stored lengths do not depend on the lane's start.
+task automatic test_inject_reject_deadline();
+  l0_fields_t fields;
+  longint start;
+  int events;
+  events = 6;
+  boot();
+  apb_write(RegLinkTimeout, 302);
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    pattern_fill(link, 100);
+    inject_control(link, 1, link < 6 ? 100 : 30, 15);
+  end
+  start_run();
+  start = now() + 2;
+  for (int index = 0; index < events; index++) begin
+    fields = new_l0();
+    trig_at(start + 2600 * index, TRIG_L0, fields);
+    trig_at(start + 2600 * index + 100, TRIG_L1A, fields);
+    if (index % 2 == 0) trig_at(start + 2600 * index + 1300, TRIG_L2A, fields);
+    else trig_at(start + 2600 * index + 300, TRIG_L2R, fields);
+  end
+  drain();
+  for (int link = 0; link < 6; link++) expect_model_link(link, LINK_EV_TIMEOUT, events);
+  for (int link = 6; link < int'(NumLinks); link++) expect_model_link(link, LINK_EV_TIMEOUT, 0);
+  check(u_model.link_count[0][LINK_EV_STRAY] > 0, "model check: no stray words after the deadlines");
+  check(u_scoreboard.compared == events / 2, $sformatf(
+        "%0d fragments, expected %0d", u_scoreboard.compared, events / 2));
+  check_counters();
+endtask
+
 // DISPATCH
+`TB_TOP_TEST("top_busy_registers", test_busy_registers())
+`TB_TOP_TEST("top_reset_first_access", test_reset_first_access())
+`TB_TOP_TEST("top_run_clear_pattern_wait", test_run_clear_pattern_wait())
+`TB_TOP_TEST("top_inject_reject_deadline", test_inject_reject_deadline())
 `TB_TOP_TEST("top_run_clear_traffic", test_run_clear_traffic())
 `TB_TOP_TEST("top_run_clear_alone", test_run_clear_alone())
 `TB_TOP_TEST("top_link_reset_alone", test_link_reset_alone())
@@ -1344,7 +1512,9 @@ endtask
 `TB_TOP_TEST("top_snapshot", test_snapshot())
 
 function automatic bit feature_test(string name);
-  return name inside {"top_run_clear_traffic", "top_run_clear_alone", "top_link_reset_alone",
+  return name inside {"top_busy_registers", "top_reset_first_access",
+                      "top_run_clear_pattern_wait", "top_inject_reject_deadline",
+                      "top_run_clear_traffic", "top_run_clear_alone", "top_link_reset_alone",
                       "top_builder_reset_alone", "top_run_clear_during_builder_reset",
                       "top_run_clear_during_link_reset", "top_run_clear_daq_paused",
                       "top_builder_reset_daq_stuck", "top_link_reset_during_readout",

@@ -595,10 +595,8 @@ task automatic test_r4_builder_reset();
   start_run();
   r4_round(0);
   r4_round(1);
-`ifndef NO_DUT
   check(u_scoreboard.aborted == 2, $sformatf(
         "%0d aborted fragments, expected 2", u_scoreboard.aborted));
-`endif
   check(u_scoreboard.compared == 6, $sformatf("%0d fragments, expected 6", u_scoreboard.compared));
   apb_read(RegIrqStatus, value);
   check(value[IrqBuilderResetDone], "IRQ_STATUS.BUILDER_RESET_DONE not set");
@@ -723,7 +721,6 @@ task automatic test_reset_traffic();
     waited++;
   end
   check(!busy, "busy never fell after the fill");
-  u_model.note_fill_done();
   fields = new_l0();
   plan_all(60, 0);
   send_event(fields, now() + 1, 100, TRIG_L1A, 1000, TRIG_L2A, 100);
@@ -1694,5 +1691,6 @@ function automatic bit known_test(string name);
                       "top_rand_init", "top_trig_errors", "top_link_errors", "top_regs", "top_target_dead_time",
                       "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
                       "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
-                      "top_link_ahead_masked", "top_residue_worst"} || feature_test(name);
+                      "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
+      cov_test(name);
 endfunction

@@ -1,18 +1,16 @@
 `timescale 1ns / 1ps
 
-// APB4 master with write and read tasks that check PSLVERR.
-//
-// The tasks queue a request and wait for its completion, and one process in the
-// module runs the transfers, so that the callers stay small.
 module tev_apb_master
   import tev_pkg::*;
+  import tev_tb_pkg::*;
 (
     input  logic     clk,
     output apb_req_t request,
     input  apb_rsp_t response
 );
 
-  localparam int unsigned ReadyTimeout = 64;
+  // A pattern access held by a run clear is the longest wait of the specification
+  localparam int unsigned ReadyTimeout = RunClearCycles + 1;
 
   typedef struct {
     bit write;
@@ -27,6 +25,8 @@ module tev_apb_master
   int issued;
   int completed;
   int errors;
+  int last_waits;  // access cycles with PREADY low in the last transfer
+  int extra_waits;  // one for a transfer whose setup phase falls in reset
   string first_error;
   realtime first_error_time;
   event kick;
@@ -69,11 +69,16 @@ module tev_apb_master
     access (0, addr, 32'h0, 4'h0, expect_error, data);
   endtask
 
+  function automatic bit in_window(logic [15:0] addr);
+    return addr inside {[16'h2000 : 16'h2FFF], [16'h4000 : 16'h6FFF]};
+  endfunction
+
   // TRANSFERS
   initial begin
     access_t entry;
     int waited;
     errors = 0;
+    extra_waits = 0;
     first_error = "";
     issued = 0;
     completed = 0;
@@ -104,6 +109,20 @@ module tev_apb_master
         end
       end
       results[completed] = response.prdata;
+      last_waits = waited;
+
+      // one wait state for a register read, none for a register write
+      if (response.pready && !in_window(
+              entry.addr
+          ) && waited != (entry.write ? 0 : 1) + extra_waits) begin
+        report($sformatf(
+               "%s %03h: PREADY after %0d wait cycles, expected %0d",
+               entry.write ? "write" : "read",
+               entry.addr,
+               waited,
+               (entry.write ? 0 : 1) + extra_waits
+               ));
+      end
       if (response.pready && response.pslverr !== entry.expect_error) begin
         report($sformatf(
                "%s %03h: PSLVERR %b, expected %b",

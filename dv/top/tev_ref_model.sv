@@ -1,36 +1,5 @@
 `timescale 1ns / 1ps
 
-// Transaction-level reference model of the block, written from the interface specification.
-//
-// The model snoops the block's inputs only: clk, rst_n, bc_strobe, link_in,
-// trig_valid/trig_msg, completed APB transfers and, for its readout timeline,
-// rdo_ready and pause. It predicts every fragment word, the violation and link error
-// counters, the event counters and a busy timeline.
-//
-// What the model abstracts:
-// - Pages are counted at event level. Available pages change only at an L0, a section
-//   close, an L1 end and a page free, so the moment a section takes a page from its
-//   claim does not matter. Page frees and slot releases follow an idealized builder
-//   that sends one word a cycle when rdo_ready is high, starts a fragment a fixed
-//   latency after its event is complete (none when it was complete before the
-//   previous fragment ended), frees a page once its last word is sent, and walks a
-//   discard in a fixed time per page, which may overlap the fragment being sent.
-//   An L0 whose acceptance could flip within that
-//   uncertainty (frees or closes within a window of cycles around it) is counted in
-//   l0_unsure; tests keep it at zero.
-// - Link words act in the cycle they are sampled, trigger messages in the cycle after,
-//   judged against busy as it was when they were sampled. Tests leave margins (tens
-//   of cycles) between an L1A and its link data, and keep decisions, timeouts and
-//   link deadlines clear of their exact bunch boundaries.
-// - The fill of the free list is not timed. A test calls note_fill_done() once it
-//   has seen STATUS.FILL_DONE or busy fall.
-// - Recovery busy after a builder or link reset lasts a fixed time.
-// - Busy is exact where it follows trigger messages. Where it follows the builder or
-//   a register write, an L0 within two bunches of the reaction-time edge, or within
-//   eight cycles of such a busy edge that could flip its L0_BUSY report, is counted
-//   in l0_unsure as well, and L0_WHILE_BUSY is kept as a range around such edges.
-// - The free pages at idle are 512 less two spares for each of the twelve links
-//   (488), whatever LINK_EN says.
 module tev_ref_model
   import tev_pkg::*;
   import tev_tb_pkg::*;
@@ -46,15 +15,31 @@ module tev_ref_model
     input logic      trig_valid,
     input trig_msg_t trig_msg,
     input apb_req_t  apb_req,
+    input logic      rdo_valid,
+    input rdo_word_t rdo_word,
     input logic      rdo_ready,
-    input logic      pause
+    input logic      pause,
+    input logic      busy
 );
 
-  // MODEL PARAMETERS
+  // IDEALIZED BUILDER
+  // The model's own builder sends one word a cycle while rdo_ready is high and walks a
+  // discard in a fixed time per page. It sets the order of events, not the timing of
+  // returns, which is bounded by the windows below.
   localparam int unsigned BuilderLatency = 12;  // cycles from complete event to first word
   localparam int unsigned DiscardCyclesPerPage = 3;
-  localparam int unsigned RecoveryCycles = 64;
-  localparam int unsigned UnsureWindow = 64;  // cycles around an L0 decision
+
+  // TIMING BOUNDS OF THE SPECIFICATION
+  localparam int unsigned CloseReturnLimit = 48;  // unused claim after the closing word
+  localparam int unsigned PageReturnLimit = 32;  // after the page's last word is sent
+  localparam int unsigned SlotReturnLimit = 32;  // after the fragment's last word is sent
+  localparam int unsigned ReadAhead = 64;  // fragment words the builder reads ahead
+  localparam int unsigned DiscardFixed = 64;
+  localparam int unsigned DiscardPerPage = 20;
+  localparam int unsigned BuilderResetFixed = 200;
+  localparam int unsigned BuilderResetPerPage = 20;
+  localparam int unsigned LinkResetLimit = 64;  // access phase of the write to D
+  localparam int unsigned HaltClearDelay = 0;  // cycles after A of the last one with the halt
 
   // CONFIGURATION
   logic run_en;
@@ -137,13 +122,12 @@ module tev_ref_model
   logic [31:0] lk_crc[NumLinks];
   bit lk_end_seen[NumLinks];
   bit lk_rejected[NumLinks];
-  int lk_reset_timer[NumLinks];
+  bit lk_in_reset[NumLinks];
 
   // COUNTERS
   int link_count[NumLinks][8];
   int viol_count[16];
   int l0_while_busy;
-  int l0_while_busy_unsure;
   int events_read;
   int events_discarded;
   int events_aborted;
@@ -151,7 +135,6 @@ module tev_ref_model
   int l0_taken;
   int l0_refused;
   int l0_unsure;
-  longint dt_total;
   longint run_cycles;
 
   // TRIGGER STATE
@@ -188,12 +171,9 @@ module tev_ref_model
   int discard_id;
   int discard_wait;
   longint read_last_done;
-  int recovery_timer;
 
   // RECOVERY REQUESTS AND RUN CLEAR
   localparam int unsigned CmdRunClearBit = 3;
-  bit run_clear_active;  // from the CMD write until the test sees the fill done
-  bit recovery_hold;  // reset timers wait for recovery_over()
   bit link_reset_now;  // a LINK_RESET write in this cycle, taken before the link words
   int run_clears;
 
@@ -201,7 +181,7 @@ module tev_ref_model
   int exp_ids[$];
   logic [31:0] exp_words[int][$];
   int exp_published;
-  int published_ids[int];  // every published id by number, for the loop-back build
+  int published_ids[int];  // every published id by number
 
   // STATISTICS OF PUBLISHED EVENTS
   longint stat_events;
@@ -210,51 +190,137 @@ module tev_ref_model
   longint stat_pages;
 
   // BUSY
+  // The nominal busy follows the idealized builder. busy_low and busy_high bound the
+  // port: busy_low takes every return at the earliest cycle the specification allows
+  // and busy_high at the latest, so the port must read high where busy_low is high and
+  // low where busy_high is low.
   logic model_busy;
   busy_causes_t model_causes;
-  int busy_bunches;  // bunch strobes since busy rose, up to the cycle before
-  longint busy_change_cycle;
-  bit busy_change_exact;  // the last change came from a trigger message
-  int busy_free_slots;  // counts after the previous cycle, for busy
+  logic busy_low;
+  logic busy_high;
+  busy_causes_t causes_low;
+  busy_causes_t causes_high;
+  int busy_free_slots;  // counts after the previous cycle
   int busy_available;
-  link_mask_t busy_link_en;
+  int early_free_slots;
+  int early_available;
+  int late_free_slots;
+  int late_available;
   int l0_claim_now;  // claim of the L0 taken in this cycle, or -1
   int l1_claim_now;  // claims returned by events that ended at L1 in this cycle
-  bit trigger_acted_before;  // a trigger message acted in the previous cycle
-  bit busy_rise_exact;
-  int busy_age_at_fall;
-  bit trigger_acted;
+  int busy_errors;
+  int busy_reports;
+
+  // CONFIGURATION AND CAUSES AS HELD IN A CYCLE
+  typedef struct {
+    logic run_en;
+    logic force_busy;
+    link_mask_t link_en;
+    int unsigned slot_reserve;
+    int unsigned page_reserve;
+    int unsigned claim;  // claim of link_en with the caps of the cycle
+    logic [NumLinks-1:0][11:0] cap;
+    bit halted;
+    bit filled;
+    bit recovery_low;
+    bit recovery_high;
+    bit unfilled_low;  // free-list fill surely not done
+    bit unfilled_high;  // free-list fill possibly not done
+  } held_t;
+  held_t held_now;  // this cycle
+  held_t held_before;  // the cycle before
 
   // TRIGGER PORT REGISTER
-  // A message acts in the cycle after it is presented and is judged against busy and
-  // its age as they were in the cycle of presentation.
+  // A message acts in the cycle after it is presented. An L0 is judged against busy
+  // at the port in the cycle of presentation, which the busy check holds to the
+  // model's bounds.
   bit held_valid;
   trig_msg_t held_msg;
   bit held_busy;
   int held_age;
   longint held_bunch;
-  bit held_while_busy_unsure;
-  bit held_l0_busy_unsure;
-  bit now_busy;
-  int now_age;
-  longint now_bunch;
-  bit now_while_busy_unsure;
-  bit now_l0_busy_unsure;
+  bit port_busy_before;
+  int port_busy_bunches;
   bit meas_on;
   longint meas_cycles;
   longint meas_busy;
 
-  // RETURNS FOR THE UNSURE WINDOW
+  // RETURN WINDOWS
+  typedef int int_queue_t[$];
+
+  // Every published event has a window for the return of its pages and slot by the
+  // builder, and every section close one for its unused claim. The idealized builder
+  // makes the nominal returns, and the windows say how far the design may be ahead of
+  // or behind them.
   typedef struct {
-    longint cycle;
+    int id;
+    bit readout;
+    bit cut;  // cut by a builder reset
+    longint created;
+    longint taken;  // latest cycle in which the builder takes the command, -1 unknown
     int pages;
-    int slots;
-  } return_t;
-  return_t recent[$];
+    int pages_nominal;  // returned by the idealized builder
+    bit slot_nominal;
+    int page_end[$];  // fragment words sent once each page has been read
+    longint page_early[$];  // earliest return of each page, -1 not yet
+    longint page_late[$];  // latest return of each page, -1 unknown
+    int early_ptr;  // pages whose earliest return has passed
+    int late_ptr;  // pages whose latest return has passed
+    int port_ptr;  // pages whose last word has been sent
+    longint slot_early;  // -1 not yet
+    longint slot_late;
+    int words;  // fragment words of a readout
+  } window_t;
+  window_t windows[$];
+
+  typedef struct {
+    int pages;
+    longint late;
+  } claim_window_t;
+  claim_window_t claim_windows[$];
+
+  int port_queue[$];  // published readouts in stream order, not yet started
+  int port_id;  // event whose fragment is on the stream, -1 for none
+  int port_words;
+  longint reset_end_high;  // latest end of the last builder reset
+
+  // RECOVERY REQUEST IN PROGRESS
+  typedef enum int {
+    RqNone,
+    RqLink,
+    RqBuilder,
+    RqRunClear
+  } request_e;
+  request_e request;
+  longint request_start;  // cycle A of the write
+  longint request_end_low;  // earliest cycle D
+  longint request_end_high;  // latest cycle D
+  link_mask_t request_links;
+  bit recovery_hold;  // a link or builder reset ends only when a test calls recovery_over()
+  bit request_ending;  // recovery_over() came before the earliest end
+  longint fill_done_cycle;  // first cycle with STATUS.FILL_DONE
+  longint first_cycle;  // first cycle after the last reset
+  longint halt_clear_at;  // first cycle without the halt after a halt clear, or -1
+  longint counter_clear_at;  // cycle at whose end the counters clear, or -1
+
+  // DEAD-TIME COUNTERS, BOUNDS AS AT THE START OF THIS CYCLE
+  localparam int unsigned DtTotal = NumBusyCauses;
+  longint dt_low[NumBusyCauses+1];
+  longint dt_high[NumBusyCauses+1];
+  longint read_dt_low[NumBusyCauses+1];  // as held in the access phase of the last read
+  longint read_dt_high[NumBusyCauses+1];
+  longint read_run_cycles;
+  longint read_cycle;
+  bit read_filled;
+  bit read_recovery_low;  // STATUS.RECOVERY_BUSY surely high
+  bit read_recovery_high;  // STATUS.RECOVERY_BUSY possibly high
+  bit apb_setup_before;
 
   bit debug;  // +MODEL_DEBUG prints the model's events
 
   // TIME
+  localparam realtime ClockPeriod = 12.5ns;
+  realtime last_step_time;
   longint cycle;
   longint bunch;
   longint previous_bunch;  // bunch count of the cycle before
@@ -295,14 +361,6 @@ module tev_ref_model
     foreach (list[index]) if (events[list[index]].evt == evt) return 1;
     return 0;
   endfunction
-
-  task automatic note_return(int pages, int slots);
-    return_t entry;
-    entry.cycle = cycle;
-    entry.pages = pages;
-    entry.slots = slots;
-    if (pages != 0 || slots != 0) recent.push_back(entry);
-  endtask
 
   task automatic set_irq(int unsigned bit_index);
     irq_status[bit_index]  = 1'b1;
@@ -358,11 +416,13 @@ module tev_ref_model
     end
     for (int code = 0; code < 16; code++) viol_count[code] = 0;
     l0_while_busy = 0;
-    l0_while_busy_unsure = 0;
     events_read = 0;
     events_discarded = 0;
-    dt_total = 0;
     run_cycles = 0;
+    for (int index = 0; index <= int'(NumBusyCauses); index++) begin
+      dt_low[index]  = 0;
+      dt_high[index] = 0;
+    end
   endtask
 
   task automatic reset_all();
@@ -371,10 +431,12 @@ module tev_ref_model
     held_valid = 0;
     busy_free_slots = NumSlots;
     busy_available = 0;
-    busy_link_en = '0;
+    early_free_slots = NumSlots;
+    early_available = 0;
+    late_free_slots = NumSlots;
+    late_available = 0;
     l0_claim_now = -1;
     l1_claim_now = 0;
-    trigger_acted_before = 0;
     events.delete();
     payload.delete();
     for (int link = 0; link < int'(NumLinks); link++) begin
@@ -386,7 +448,7 @@ module tev_ref_model
       lk_crc[link] = '1;
       lk_end_seen[link] = 0;
       lk_rejected[link] = 0;
-      lk_reset_timer[link] = 0;
+      lk_in_reset[link] = 0;
     end
     l1_pending.delete();
     l2_pending.delete();
@@ -396,35 +458,45 @@ module tev_ref_model
     first_l0 = 1;
     last_l0_evt = '0;
     halted = 0;
+    halt_clear_at = -1;
+    counter_clear_at = -1;
     irq_status = '0;
     free_pages = idle_free_pages;
     claim_out = 0;
     in_flight = 0;
-    issue_queue.delete();
     read_active = 0;
     read_id = -1;
     read_free_at.delete();
     discard_active = 0;
     discard_id = -1;
-    recovery_timer = 0;
-    run_clear_active = 0;
+    request = RqNone;
+    request_ending = 0;
     exp_ids.delete();
     exp_words.delete();
+    windows.delete();
+    claim_windows.delete();
+    port_queue.delete();
+    port_id = -1;
+    port_words = 0;
+    reset_end_high = -1;
     model_busy = 1'b1;
     model_causes = '0;
     model_causes[BUSY_FORCED] = 1'b1;
-    busy_bunches = 0;
-    recent.delete();
+    causes_low = model_causes;
+    causes_high = model_causes;
+    busy_low = 1'b1;
+    busy_high = 1'b1;
+    port_busy_before = 1'b1;
+    port_busy_bunches = 0;
     filled = 0;
+    fill_done_cycle = -1;
+    first_cycle = -1;
+    apb_setup_before = 0;
+    capture_held();
+    held_before = held_now;
   endtask
 
   // TEST INTERFACE
-  task automatic note_fill_done();
-    filled = 1;
-    update_busy();
-    busy_change_exact = 1;
-  endtask
-
   task automatic stat_clear();
     stat_events = 0;
     stat_acquisition = 0;
@@ -443,10 +515,12 @@ module tev_ref_model
   endtask
 
   // Expected PSLVERR of a write, from the register table and the lock rule
-  function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+  // With ahead set, as the write will be judged that many cycles later
+  function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                                       int ahead = 0);
     if (strb != 4'hF) return 1;
     if (addr[1:0] != 2'b00) return 1;
-    if ((addr == RegCmd || addr == RegLinkReset) && request_refused(addr, data)) return 1;
+    if ((addr == RegCmd || addr == RegLinkReset) && request_refused(addr, data, ahead)) return 1;
     if (feature_writable(addr)) return 0;
     case (addr)
       RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve, RegHaltMask,
@@ -475,56 +549,6 @@ module tev_ref_model
     if (addr >= RegLinkErr && addr < RegLinkErr + 32 * NumLinks) return 0;
     if (feature_readable(addr)) return 0;
     return 1;
-  endfunction
-
-  // Register view of the model, used by the loop-back build without the design
-  function automatic logic [31:0] register_value(logic [15:0] addr);
-    logic [31:0] value;
-    value = '0;
-    case (addr)
-      RegId: value = IdValue;
-      RegVersion: value = VersionValue;
-      RegCtrl: value = {30'h0, force_busy, run_en};
-      RegLinkEn: value = {20'h0, link_en};
-      RegOrbitLen: value = orbit_len;
-      RegL1Window: value = {l1_max[15:0], l1_min[15:0]};
-      RegL1Timeout: value = l1_timeout;
-      RegL2Window: value = {l2_max[15:0], l2_min[15:0]};
-      RegL2Timeout: value = l2_timeout;
-      RegLinkTimeout: value = link_timeout;
-      RegReactionTime: value = reaction_time;
-      RegReserve: value = {6'h0, page_reserve[9:0], 12'h0, slot_reserve[3:0]};
-      RegHaltMask: value = {16'h0, halt_mask};
-      RegStatus: begin
-        value[StatusFillDone] = filled;
-        value[StatusRunIdle] = run_idle();
-        value[StatusHalted] = halted;
-        value[StatusBusy] = model_busy;
-        value[8:4] = model_causes;
-        value[StatusBuilderIdle] = !read_active && !discard_active;
-        value[StatusBuilderResetActive] = recovery_timer > 0;
-      end
-      RegSlots: value = NumSlots - in_flight;
-      RegPages: value = {16'(available_pages()), 6'h0, 10'(free_pages)};
-      RegIrqStatus: value = {27'h0, irq_status};
-      RegIrqEnable: value = {27'h0, irq_enable};
-      RegDtTotal: value = 32'(dt_total);
-      RegRunCycles: value = 32'(run_cycles);
-      RegL0WhileBusy: value = l0_while_busy;
-      RegEventsRead: value = events_read;
-      RegEventsDiscarded: value = events_discarded;
-      default: begin
-        if (addr >= RegViolCount && addr < RegViolCount + 64)
-          value = viol_count[(addr-RegViolCount)>>2];
-        if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks)
-          value = cap[(addr-RegLinkCap)>>2];
-        if (addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks)
-          value = bc_offset[(addr-RegBcOffset)>>2];
-        if (addr >= RegLinkErr && addr < RegLinkErr + 32 * NumLinks)
-          value = link_count[(addr-RegLinkErr)>>5][((addr-RegLinkErr)>>2)&7];
-      end
-    endcase
-    return value;
   endfunction
 
   // State summary for a failing test
@@ -557,16 +581,12 @@ module tev_ref_model
         force_busy = data[CtrlForceBusy];
       end
       RegCmd: begin
-        if (data[CmdHaltClear] && !halt_now) halted = 0;
+        if (data[CmdHaltClear]) halt_clear_at = cycle + HaltClearDelay;
         if (data[CmdBuilderReset]) builder_reset();
-        if (data[CmdCounterClear]) clear_counters();
+        if (data[CmdCounterClear]) counter_clear_at = cycle + 1;
         if (data[CmdRunClearBit]) run_clear();
       end
-      RegLinkReset: begin
-        if (!link_reset_now) begin
-          for (int link = 0; link < int'(NumLinks); link++) if (data[link]) link_reset(link);
-        end
-      end
+      RegLinkReset: ;
       RegLinkEn: link_en = data[NumLinks-1:0];
       RegOrbitLen: orbit_len = data[11:0];
       RegL1Window: begin
@@ -620,7 +640,7 @@ module tev_ref_model
     unused = int'(events[id].claim[link]) - int'(events[id].used[link]);
     claim_out -= unused;
     events[id].claim_left -= unused;
-    note_return(unused, 0);
+    if (unused > 0) claim_windows.push_back('{pages: unused, late: cycle + CloseReturnLimit});
     if (debug && flags != 0)
       $display(
           "MODEL cycle %0d: link %0d closes evt %06h, %0d words, flags %02h%s",
@@ -750,7 +770,7 @@ module tev_ref_model
     if (word.ctrl && kind == CTRL_IDLE) return;
 
     // every other word a link in reset discards is stray
-    if (lk_reset_timer[link] > 0) begin
+    if (lk_in_reset[link]) begin
       count_link(link, LINK_EV_STRAY, 1);
       return;
     end
@@ -809,7 +829,7 @@ module tev_ref_model
   // word meets the closed section and is discarded as stray.
   function automatic bit word_wins_deadline(int link, link_in_t word);
     bit is_end;
-    if (!word.valid || !word.ctrl || lk_reset_timer[link] > 0) return 0;
+    if (!word.valid || !word.ctrl || lk_in_reset[link]) return 0;
     if (word.data[15:12] == CTRL_HEADER) return 1;
     is_end = word.data[15:12] == CTRL_END;
     return is_end && (lk_state[link] == LkEnd1 || (lk_state[link] == LkConsume && lk_end_seen[link]));
@@ -844,7 +864,7 @@ module tev_ref_model
     if (lk_open[link] >= 0)
       close_section(link, lk_open[link], lk_flags[link] | 8'(1 << FLAG_RESET));
     lk_state[link] = LkWait;
-    lk_reset_timer[link] = RecoveryCycles;
+    lk_in_reset[link] = 1;
   endtask
 
   // EVENT ENDS
@@ -863,7 +883,6 @@ module tev_ref_model
   task automatic end_at_l1(int id);
     l1_claim_now += events[id].claim_left;
     claim_out -= events[id].claim_left;
-    note_return(events[id].claim_left, 1);
     in_flight--;
     events.delete(id);
   endtask
@@ -893,57 +912,34 @@ module tev_ref_model
     int unsigned claim;
     int id;
     bit decision;
-    int recent_pages;
-    int recent_slots;
-    int soon_pages;
-    int soon_slots;
+    link_mask_t mask;
     status = '0;
     if (!first_l0 && message.evt != evt_cnt_t'(last_l0_evt + 1)) status[TSTAT_EVT_SEQ] = 1'b1;
     first_l0 = 0;
     last_l0_evt = message.evt;
     if (held_busy) l0_while_busy++;
-    if (held_while_busy_unsure) l0_while_busy_unsure++;
     if (held_busy && held_age > int'(reaction_time)) status[TSTAT_L0_BUSY] = 1'b1;
-    claim = claim_of_mask(link_en);
+    mask = held_before.link_en;
+    claim = held_before.claim;
 
-    // decisions that frees or closes near this cycle could flip
-    recent_pages = 0;
-    recent_slots = 0;
-    foreach (recent[index]) begin
-      recent_pages += recent[index].pages;
-      recent_slots += recent[index].slots;
-    end
-    soon_pages = 0;
-    soon_slots = 0;
-    if (read_active) begin
-      foreach (read_free_at[index])
-      if (read_free_at[index] < read_word + int'(UnsureWindow)) soon_pages++;
-      if (read_total - read_word < int'(UnsureWindow)) soon_slots = 1;
-    end
-    if (discard_active && discard_wait < int'(UnsureWindow)) begin
-      soon_pages += events[discard_id].pages_held;
-      soon_slots++;
-    end
-    // taken against the counts after the cycle of presentation ("Reserves and busy")
-    decision = l0_decision(busy_free_slots, busy_available, claim);
+    // taken against the counts after the cycle of presentation, at the latest returns;
+    // the earliest returns must not change the decision
+    decision = l0_decision(late_free_slots, late_available, claim);
     if (debug) begin
       string line;
       line = "";
       foreach (builder_queue[index])
       line = {line, $sformatf(" %06h", events[builder_queue[index]].evt)};
       $display(
-          "MODEL cycle %0d: L0 evt %06h sees %0d in flight (L1 pending %0d, builder queue%s), available %0d",
-          cycle, message.evt, in_flight, l1_pending.size(), line, available_pages());
+          "MODEL cycle %0d: L0 evt %06h sees %0d in flight (L1 pending %0d, builder queue%s), available %0d to %0d",
+          cycle, message.evt, in_flight, l1_pending.size(), line, late_available, early_available);
     end
-    if (decision != l0_decision(
-            NumSlots - in_flight - recent_slots, available_pages() - recent_pages, claim
-        ) || decision != l0_decision(
-            NumSlots - in_flight + soon_slots, available_pages() + soon_pages, claim
-        )) begin
+    if (decision != l0_decision(early_free_slots, early_available, claim)) begin
       l0_unsure++;
       $display(
-          "MODEL-UNSURE cycle %0d: L0 evt %0d decision depends on timing (slots %0d pages %0d claim %0d)",
-          cycle, message.evt, NumSlots - in_flight, available_pages(), claim);
+          "MODEL-UNSURE cycle %0d: L0 evt %06h decision depends on return timing (slots %0d to %0d, pages %0d to %0d, claim %0d)",
+          cycle, message.evt, late_free_slots, early_free_slots, late_available, early_available,
+          claim);
     end
     // one report per message: L0_NO_RES, then L0_BUSY, then EVT_SEQUENCE
     if (!decision) begin
@@ -953,11 +949,6 @@ module tev_ref_model
     end
     if (status[TSTAT_L0_BUSY]) violation(VIOL_L0_BUSY, message.evt);
     else if (status[TSTAT_EVT_SEQ]) violation(VIOL_EVT_SEQUENCE, message.evt);
-    if (held_l0_busy_unsure) begin
-      l0_unsure++;
-      $display("MODEL-UNSURE cycle %0d: L0 evt %0d after %0d bunches of busy, reaction time %0d",
-               cycle, message.evt, held_age, reaction_time);
-    end
 
     id = next_id++;
     events[id] = '{
@@ -966,7 +957,7 @@ module tev_ref_model
         orbit: message.orbit,
         classes: message.classes,
         cluster: message.cluster,
-        mask: link_en,
+        mask: mask,
         status: status,
         l0_bunch: held_bunch,
         l1a_bunch: 0,
@@ -987,8 +978,8 @@ module tev_ref_model
         fragment_words: 0
     };
     for (int link = 0; link < int'(NumLinks); link++) begin
-      events[id].cap[link] = 12'(cap[link]);
-      if (link_en[link]) events[id].claim[link] = 5'(pages_of(cap[link]));
+      events[id].cap[link] = held_before.cap[link];
+      if (mask[link]) events[id].claim[link] = 5'(pages_of(held_before.cap[link]));
     end
     claim_out += claim;
     in_flight++;
@@ -1175,19 +1166,54 @@ module tev_ref_model
               free_pages,
               claim_out
           );
+        port_queue.push_back(id);
       end
+      open_window(id);
       void'(order.pop_front());
     end
   endtask
 
+  task automatic open_window(int id);
+    window_t window;
+    window.id = id;
+    window.readout = events[id].accept;
+    window.cut = 0;
+    window.created = cycle;
+    window.taken = -1;
+    window.pages = events[id].pages_held;
+    window.pages_nominal = 0;
+    window.early_ptr = 0;
+    window.late_ptr = 0;
+    window.port_ptr = 0;
+    window.slot_nominal = 0;
+    window.slot_late = -1;
+    window.words = events[id].fragment_words;
+    window.slot_early = !window.readout || window.words <= int'(ReadAhead) ? cycle : -1;
+    if (window.readout) window.page_end = page_ends(id);
+    else for (int page = 0; page < window.pages; page++) window.page_end.push_back(0);
+    foreach (window.page_end[page]) begin
+      window.page_late.push_back(-1);
+      window.page_early.push_back(window.page_end[page] <= int'(ReadAhead) ? cycle : -1);
+    end
+    windows.push_back(window);
+  endtask
+
   // BUILDER TIMELINE
+  function automatic int window_of(int id);
+    foreach (windows[index]) if (windows[index].id == id) return index;
+    return -1;
+  endfunction
+
   task automatic free_page(int id);
+    int index;
     events[id].pages_held--;
     free_pages++;
-    note_return(1, 0);
+    index = window_of(id);
+    if (index >= 0) windows[index].pages_nominal++;
   endtask
 
   task automatic retire(int id);
+    int index;
     for (int link = 0; link < int'(NumLinks); link++) payload.delete(id * NumLinks + link);
     events.delete(id);
     foreach (builder_queue[index]) begin
@@ -1197,29 +1223,36 @@ module tev_ref_model
       end
     end
     in_flight--;
-    note_return(0, 1);
+    index = window_of(id);
+    if (index >= 0) windows[index].slot_nominal = 1;
   endtask
 
-  task automatic start_readout(int id);
+  // Fragment words sent once each page of an event has been read, in stream order
+  function automatic int_queue_t page_ends(int id);
+    int_queue_t ends;
     int offset;
     int length;
-    read_active = 1;
-    read_id = id;
-    read_word = 0;
-    read_total = events[id].fragment_words;
-    read_wait = events[id].ready_cycle < read_last_done ? 0 : BuilderLatency;
-    read_free_at.delete();
     offset = HeaderWords;
     for (int link = 0; link < int'(NumLinks); link++) begin
       if (!events[id].mask[link]) continue;
       length = events[id].length[link];
       for (int page = 0; page < int'(pages_of(length)); page++) begin
-        read_free_at.push_back(
+        ends.push_back(
             offset + ((page * PageWords + PageWords < length ?
-                                         page * PageWords + PageWords : length) + 1) / 2);
+                                  page * PageWords + PageWords : length) + 1) / 2);
       end
       offset += (length + 1) / 2 + 1;
     end
+    return ends;
+  endfunction
+
+  task automatic start_readout(int id);
+    read_active = 1;
+    read_id = id;
+    read_word = 0;
+    read_total = events[id].fragment_words;
+    read_wait = events[id].ready_cycle < read_last_done ? 0 : BuilderLatency;
+    read_free_at = page_ends(id);
   endtask
 
   task automatic builder_step();
@@ -1255,7 +1288,7 @@ module tev_ref_model
     end
 
     // issue in queue order
-    if (!discard_active && issue_queue.size() > 0 && recovery_timer == 0) begin
+    if (!discard_active && issue_queue.size() > 0 && request != RqBuilder) begin
       id = issue_queue[0];
       if (event_ready(id)) begin
         if (!events[id].accept) begin
@@ -1271,16 +1304,43 @@ module tev_ref_model
     end
   endtask
 
+  // The readout in progress is cut and returns everything by the end of the reset,
+  // which comes within 200 + 20 P cycles of STATUS.BUILDER_RESET_ACTIVE rising in A + 2.
   task automatic builder_reset();
+    int pages;
+    int index;
     builder_resets++;
-    recovery_timer = RecoveryCycles;
+    pages = 0;
     if (read_active) begin
+      index = window_of(read_id);
+      pages += windows[index].pages;
+    end
+    foreach (windows[index])
+      if (!windows[index].readout && !window_done(index)) pages += windows[index].pages;
+    start_request(RqBuilder, 3, 2 + BuilderResetFixed + BuilderResetPerPage * pages);
+    reset_end_high = request_end_high;
+    foreach (windows[index]) begin
+      if (!windows[index].readout && windows[index].taken >= 0 && windows[index].taken <= cycle)
+        windows[index].cut = 1;
+    end
+    if (read_active) begin
+      index = window_of(read_id);
+      windows[index].cut = 1;
+      windows[index].taken = cycle;
+      foreach (windows[index].page_late[page]) begin
+        if (windows[index].page_late[page] < 0) windows[index].page_late[page] = request_end_high;
+        if (windows[index].page_early[page] < 0) windows[index].page_early[page] = cycle;
+      end
+      if (windows[index].slot_late < 0) windows[index].slot_late = request_end_high;
+      if (windows[index].slot_early < 0) windows[index].slot_early = cycle;
       while (events[read_id].pages_held > 0) free_page(read_id);
       events_aborted++;
+      events_read++;  // a cut fragment counts as read
       retire(read_id);
       read_active = 0;
       read_last_done = cycle;
     end
+    clamp_cut_windows(request_end_high);
   endtask
 
   // REGISTERS OF THE NEW UNITS
@@ -1296,35 +1356,107 @@ module tev_ref_model
     return feature_writable(addr);
   endfunction
 
-  // RECOVERY HOOKS
-  function automatic bit recovery_busy();
-    if (run_clear_active || recovery_timer > 0) return 1;
-    for (int link = 0; link < int'(NumLinks); link++) if (lk_reset_timer[link] > 0) return 1;
-    return 0;
+  // RECOVERY REQUESTS
+  // STATUS.RECOVERY_BUSY, or as it will be in a cycle ahead where the end is known
+  function automatic bit recovery_busy(int ahead = 0);
+    if (request == RqNone) return 0;
+    if (ahead == 0 || (recovery_hold && !request_ending && request != RqRunClear)) return 1;
+    return current_cycle() + ahead <= request_end_high;
   endfunction
 
-  function automatic bit request_refused(logic [15:0] addr, logic [31:0] data);
+  // The cycle of a call from a test, which may run at a clock edge before this model
+  function automatic longint current_cycle();
+    return $realtime - last_step_time >= ClockPeriod ? cycle + 1 : cycle;
+  endfunction
+
+  function automatic bit request_refused(logic [15:0] addr, logic [31:0] data, int ahead = 0);
     logic [2:0] requests;
-    if (addr == RegLinkReset) return |data[NumLinks-1:0] && recovery_busy();
+    if (addr == RegLinkReset) return |data[NumLinks-1:0] && recovery_busy(ahead);
     requests = {data[CmdRunClearBit], data[CmdBuilderReset], data[CmdHaltClear]};
     if ($countones(requests) > 1) return 1;
-    return |requests && recovery_busy();
+    return |requests && recovery_busy(ahead);
   endfunction
+
+  // D is at least end_low and at most end_high cycles after the access phase A
+  task automatic start_request(request_e kind, int unsigned end_low, int unsigned end_high);
+    request = kind;
+    request_start = cycle;
+    request_end_low = cycle + end_low;
+    request_end_high = cycle + end_high;
+  endtask
+
+  // The nominal end of a request, at its latest cycle or where a test saw it end
+  task automatic request_done();
+    case (request)
+      RqLink: begin
+        for (int link = 0; link < int'(NumLinks); link++) lk_in_reset[link] = 0;
+        set_irq(IrqLinkResetDone);
+      end
+      RqBuilder: set_irq(IrqBuilderResetDone);
+      RqRunClear: begin
+        clear_counters();
+        tb_top.u_ref_log.run_clear_done();
+      end
+      default:   ;
+    endcase
+    request = RqNone;
+    request_ending = 0;
+  endtask
+
+  // Called by a test that knows a link or builder reset has ended (a status read with
+  // STATUS.RECOVERY_BUSY low, or busy low). The window of the end closes there, but
+  // never before its earliest cycle. The busy and status checks hold the design to
+  // the window.
+  task automatic recovery_over();
+    longint end_cycle;
+    if (request != RqLink && request != RqBuilder) return;
+    end_cycle = cycle < request_end_low ? request_end_low : cycle;
+    if (end_cycle < request_end_high) request_end_high = end_cycle;
+    if (request == RqBuilder) clamp_cut_windows(request_end_high);
+    if (cycle >= request_end_low) request_done();
+    else request_ending = 1;
+  endtask
+
+  // Everything a builder reset cuts or waits for is back by its end
+  task automatic clamp_cut_windows(longint end_cycle);
+    foreach (windows[index]) begin
+      if (!windows[index].cut) continue;
+      foreach (windows[index].page_late[page])
+      if (windows[index].page_late[page] > end_cycle) windows[index].page_late[page] = end_cycle;
+      if (windows[index].slot_late > end_cycle) windows[index].slot_late = end_cycle;
+    end
+    if (reset_end_high > end_cycle) reset_end_high = end_cycle;
+  endtask
+
+  // Kept for tests that end a run clear themselves; the model times it
+  task automatic run_clear_over();
+  endtask
+
+  task automatic link_reset_request(link_mask_t mask);
+    start_request(RqLink, 3, LinkResetLimit);
+    request_links = mask;
+    for (int link = 0; link < int'(NumLinks); link++) if (mask[link]) link_reset(link);
+  endtask
 
   // Every event is dropped. A fragment that the builder has already issued keeps its
   // expected words, because the design closes it with an abort trailer or, if its
   // trailer is already queued, sends it whole.
   task automatic run_clear();
     int kept[$];
+    int waiting[$];
     foreach (exp_ids[index]) begin
       if (!(exp_ids[index] inside {issue_queue})) kept.push_back(exp_ids[index]);
       else exp_words.delete(exp_ids[index]);
     end
     exp_ids = kept;
+    foreach (port_queue[index])
+      if (port_queue[index] inside {kept}) waiting.push_back(port_queue[index]);
+    port_queue = waiting;
     builder_resets += kept.size();
     events_aborted += kept.size();
     run_clears++;
-    run_clear_active = 1;
+    start_request(RqRunClear, RunClearCycles, RunClearCycles);
+    fill_done_cycle = request_end_high;
     events.delete();
     payload.delete();
     for (int link = 0; link < int'(NumLinks); link++) begin
@@ -1336,7 +1468,7 @@ module tev_ref_model
       lk_crc[link] = '1;
       lk_end_seen[link] = 0;
       lk_rejected[link] = 0;
-      lk_reset_timer[link] = 0;
+      lk_in_reset[link] = 0;
     end
     l1_pending.delete();
     l2_pending.delete();
@@ -1348,154 +1480,308 @@ module tev_ref_model
     read_free_at.delete();
     discard_active = 0;
     discard_id = -1;
-    recovery_timer = 0;
     first_l0 = 1;
     halted = 0;
     free_pages = idle_free_pages;
     claim_out = 0;
     in_flight = 0;
-    recent.delete();
+    windows.delete();
+    claim_windows.delete();
     filled = 0;
     tb_top.u_ref_inject.clear_lanes();
   endtask
 
-  // Called by a test in the first cycle after the fill that ends a run clear
-  task automatic run_clear_over();
-    run_clear_active = 0;
-    filled = 1;
-    clear_counters();
-    tb_top.u_ref_log.run_clear_done();
-    update_busy();
-    busy_change_exact = 1;  // the test saw busy fall in this cycle
+  // RETURN WINDOWS
+  // Page returns are bounded in stream order, so the bounds that have passed are a
+  // prefix of the pages
+  task automatic advance_window(int index);
+    while (windows[index].early_ptr < windows[index].pages &&
+           windows[index].page_early[windows[index].early_ptr] >= 0 &&
+           windows[index].page_early[windows[index].early_ptr] <= cycle)
+      windows[index].early_ptr++;
+    while (windows[index].late_ptr < windows[index].pages &&
+           windows[index].page_late[windows[index].late_ptr] >= 0 &&
+           windows[index].page_late[windows[index].late_ptr] <= cycle)
+      windows[index].late_ptr++;
   endtask
 
-  // Called by a test at the end of a link or builder reset that it saw
-  task automatic recovery_over();
-    bit links_done;
-    links_done = 0;
-    if (recovery_timer > 0) set_irq(IrqBuilderResetDone);
-    recovery_timer = 0;
-    for (int link = 0; link < int'(NumLinks); link++) begin
-      if (lk_reset_timer[link] > 0) links_done = 1;
-      lk_reset_timer[link] = 0;
+  function automatic bit window_done(int index);
+    return windows[index].slot_late >= 0 && windows[index].slot_late <= cycle &&
+        windows[index].late_ptr == windows[index].pages;
+  endfunction
+
+  // Latest returns of a discard: the builder takes its command once it has taken the
+  // one before it, and a readout is taken no later than its first word leaves.
+  task automatic time_discards();
+    longint taken_before;
+    longint late;
+    taken_before = -1;
+    foreach (windows[index]) begin
+      if (!windows[index].readout && windows[index].taken < 0 && (index == 0 || taken_before >= 0)) begin
+        late = windows[index].created + CloseReturnLimit;
+        if (taken_before > late) late = taken_before;
+        if (reset_end_high > late) late = reset_end_high;
+        windows[index].taken = late;
+        late += DiscardFixed + DiscardPerPage * windows[index].pages;
+        foreach (windows[index].page_late[page]) windows[index].page_late[page] = late;
+        windows[index].slot_late = late;
+      end
+      taken_before = windows[index].readout ? windows[index].taken : windows[index].slot_late;
     end
-    if (links_done) set_irq(IrqLinkResetDone);
-    update_busy();
-    busy_change_exact = 1;  // the test saw the end in this cycle
+  endtask
+
+  // Fragment words at the port set the latest returns of the readout on the stream
+  task automatic port_word();
+    int index;
+    if (!(rdo_valid && rdo_ready)) return;
+    if (rdo_word.first) begin
+      port_id = port_queue.size() > 0 ? port_queue.pop_front() : -1;
+      port_words = 0;
+    end
+    port_words++;
+    index = port_id >= 0 ? window_of(port_id) : -1;
+    if (index >= 0 && !windows[index].cut) begin
+      if (windows[index].taken < 0) windows[index].taken = cycle;
+      while (windows[index].port_ptr < windows[index].pages &&
+             (windows[index].page_end[windows[index].port_ptr] <= port_words || rdo_word.last)) begin
+        windows[index].page_late[windows[index].port_ptr] = cycle + PageReturnLimit;
+        windows[index].port_ptr++;
+      end
+      for (
+          int page = windows[index].early_ptr;
+          page < windows[index].pages &&
+          windows[index].page_end[page] <= port_words + int'(ReadAhead);
+          page++
+      ) begin
+        if (windows[index].page_early[page] < 0) windows[index].page_early[page] = cycle;
+      end
+      if (windows[index].slot_early < 0 && windows[index].words <= port_words + int'(ReadAhead))
+        windows[index].slot_early = cycle;
+      if (rdo_word.last) windows[index].slot_late = cycle + SlotReturnLimit;
+    end
+    if (rdo_word.last) port_id = -1;
+  endtask
+
+  // Counts after this cycle with every return at its earliest and at its latest cycle
+  task automatic window_counts(output int early_slots, output int early_pages,
+                               output int late_slots, output int late_pages);
+    early_slots = NumSlots - in_flight;
+    late_slots  = early_slots;
+    early_pages = available_pages();
+    late_pages  = early_pages;
+    for (int index = int'(windows.size()) - 1; index >= 0; index--) begin
+      advance_window(index);
+      early_slots += int'(windows[index].slot_early >= 0 && windows[index].slot_early <= cycle) -
+          int'(windows[index].slot_nominal);
+      early_pages += windows[index].early_ptr - windows[index].pages_nominal;
+      late_slots += int'(windows[index].slot_late >= 0 && windows[index].slot_late <= cycle) -
+          int'(windows[index].slot_nominal);
+      late_pages += windows[index].late_ptr - windows[index].pages_nominal;
+      if (window_done(
+              index
+          ) && windows[index].slot_nominal && windows[index].pages_nominal == windows[index].pages)
+        windows.delete(index);
+    end
+    for (int index = int'(claim_windows.size()) - 1; index >= 0; index--) begin
+      if (claim_windows[index].late > cycle) late_pages -= claim_windows[index].pages;
+      else claim_windows.delete(index);
+    end
+  endtask
+
+  // HELD STATE
+  task automatic capture_held();
+    held_now.run_en = run_en;
+    held_now.force_busy = force_busy;
+    held_now.link_en = link_en;
+    held_now.slot_reserve = slot_reserve;
+    held_now.page_reserve = page_reserve;
+    held_now.claim = claim_of_mask(link_en);
+    for (int link = 0; link < int'(NumLinks); link++) held_now.cap[link] = 12'(cap[link]);
+    held_now.halted = halted;
+    held_now.filled = filled;
+    held_now.recovery_low = request != RqNone && cycle > request_start && cycle <= request_end_low;
+    held_now.recovery_high = request != RqNone && cycle > request_start && cycle <= request_end_high;
+    held_now.unfilled_low = !filled && !(request == RqRunClear && cycle < request_start + 6);
+    held_now.unfilled_high = !filled && !(request == RqRunClear && cycle < request_start + 3);
   endtask
 
   // BUSY
-  // Busy presented in the next cycle. The slot and page causes come from the counts
-  // after the previous cycle less the L0 taken in this one, and the page threshold
-  // from the LINK_EN of the previous cycle ("Reserves and busy"). The claim of an
+  // Busy of the next cycle. The slot and page causes come from the counts after the
+  // previous cycle less the L0 taken in this one, with the claim of LINK_EN of the
+  // previous cycle and RESERVE of this one, and the other causes as they are in this
+  // cycle. The claim of an
   // event that ended at L1 in this cycle counts only after the next one.
-  task automatic update_busy();
-    int free_slots;
-    int available;
+  function automatic busy_causes_t causes_of(int free_slots, int available, bit recovery,
+                                             bit unfilled);
     busy_causes_t causes;
-    logic busy_next;
-    free_slots = busy_free_slots - (l0_claim_now >= 0 ? 1 : 0);
-    available = busy_available - (l0_claim_now >= 0 ? l0_claim_now : 0);
+    int taken_slots;
+    int taken_pages;
+    taken_slots = l0_claim_now >= 0 ? 1 : 0;
+    taken_pages = l0_claim_now >= 0 ? l0_claim_now : 0;
     causes = '0;
-    causes[BUSY_SLOT] = free_slots < 1 + int'(slot_reserve);
-    causes[BUSY_PAGE] = available < int'(claim_of_mask(busy_link_en) + page_reserve);
-    causes[BUSY_HALT] = halted;
-    causes[BUSY_FORCED] = !run_en || force_busy || !filled;
-    causes[BUSY_RECOVERY] = recovery_timer > 0 || run_clear_active;
-    for (int link = 0; link < int'(NumLinks); link++) begin
-      if (lk_reset_timer[link] > 0) causes[BUSY_RECOVERY] = 1'b1;
+    causes[BUSY_SLOT] = free_slots - taken_slots < 1 + int'(held_now.slot_reserve);
+    causes[BUSY_PAGE] = available - taken_pages < int'(held_before.claim + held_now.page_reserve);
+    causes[BUSY_HALT] = held_now.halted || halt_now;  // a halting entry counts in its cycle
+    causes[BUSY_FORCED] = !held_now.run_en || held_now.force_busy || unfilled;
+    causes[BUSY_RECOVERY] = recovery;
+    return causes;
+  endfunction
+
+  task automatic update_busy();
+    int early_slots;
+    int early_pages;
+    int late_slots;
+    int late_pages;
+    model_causes =
+        causes_of(busy_free_slots, busy_available, held_now.recovery_low, held_now.unfilled_low);
+    causes_low =
+        causes_of(early_free_slots, early_available, held_now.recovery_low, held_now.unfilled_low);
+    causes_high =
+        causes_of(late_free_slots, late_available, held_now.recovery_high, held_now.unfilled_high);
+    // the available pages grow while the free list fills, in steps the specification
+    // leaves open
+    if (held_now.unfilled_high || held_before.unfilled_high) begin
+      causes_low[BUSY_PAGE]  = 1'b0;
+      causes_high[BUSY_PAGE] = 1'b1;
     end
-    busy_next = |causes;
-    // the counts of the previous cycle carry its trigger message, this cycle's L0 too
-    if (busy_next != model_busy) begin
-      busy_change_cycle = cycle;
-      busy_change_exact = trigger_acted || trigger_acted_before;
-      if (busy_next) busy_rise_exact = trigger_acted || trigger_acted_before;
-      else busy_age_at_fall = busy_bunches;
-    end
-    model_busy = busy_next;
-    model_causes = causes;
-    trigger_acted_before = trigger_acted;
+    model_busy = |model_causes;
+    busy_low   = |causes_low;
+    busy_high  = |causes_high;
+    window_counts(early_slots, early_pages, late_slots, late_pages);
     busy_free_slots = NumSlots - in_flight;
     busy_available = available_pages() - l1_claim_now;
-    busy_link_en = link_en;
+    early_free_slots = early_slots;
+    early_available = early_pages - l1_claim_now;
+    late_free_slots = late_slots;
+    late_available = late_pages - l1_claim_now;
     l0_claim_now = -1;
     l1_claim_now = 0;
   endtask
 
-  // Busy of this cycle as the port shows it, and whether the model can time it
-  task automatic present_busy();
-    bit near_change;
-    near_change = !busy_change_exact && cycle - busy_change_cycle <= 8;
-    now_busy = model_busy;
-    now_age = busy_bunches;
-    now_bunch = bunch;
-    now_while_busy_unsure = near_change;
-    now_l0_busy_unsure = (model_busy && !busy_rise_exact &&
-                           (busy_bunches - int'(reaction_time)) inside {[-2 : 2]}) ||
-        (near_change && !model_busy && busy_age_at_fall > int'(reaction_time));
+  // The port against the bounds of this cycle
+  task automatic check_busy();
+    string expected;
+    if (busy === busy_low || busy === busy_high) return;
+    busy_errors++;
+    expected = busy_low ? "high" : "low";
+    if (busy_reports < 5) begin
+      busy_reports++;
+      tb_top.fail($sformatf(
+                  "busy %b in model cycle %0d, the specification allows only %s (causes at the earliest returns %05b, at the latest %05b; request %0d from cycle %0d, D %0d to %0d)",
+                  busy,
+                  cycle,
+                  expected,
+                  causes_low,
+                  causes_high,
+                  request,
+                  request_start,
+                  request_end_low,
+                  request_end_high
+                  ));
+    end
+  endtask
+
+  // DEAD-TIME COUNTERS
+  task automatic count_dead_time();
+    for (int cause = 0; cause < int'(NumBusyCauses); cause++) begin
+      dt_low[cause] += longint'(causes_low[cause]);
+      dt_high[cause] += longint'(causes_high[cause]);
+    end
+    dt_low[DtTotal] += longint'(busy_low);
+    dt_high[DtTotal] += longint'(busy_high);
+  endtask
+
+  // A read returns the value held in its first access cycle
+  task automatic note_read();
+    bit first_access;
+    first_access = apb_req.psel && apb_req.penable && apb_setup_before;
+
+    // a transfer whose setup phase fell in reset takes the first cycle after it as S
+    apb_setup_before = apb_req.psel && (!apb_req.penable || cycle == first_cycle);
+    if (!first_access || apb_req.pwrite) return;
+    read_dt_low = dt_low;
+    read_dt_high = dt_high;
+    read_run_cycles = run_cycles;
+    read_cycle = cycle;
+    read_filled = filled;
+    read_recovery_low = held_now.recovery_low;
+    read_recovery_high = held_now.recovery_high;
   endtask
 
   // CYCLE
   task automatic step();
+    bit write_access;
+    last_step_time = $realtime;
     previous_bunch = bunch;
     if (bc_strobe) bunch++;
-    if (!model_busy) busy_bunches = 0;
-    present_busy();
-    if (bc_strobe && model_busy) busy_bunches++;
-    trigger_acted = 0;
+    if (fill_done_cycle < 0) begin
+      first_cycle = cycle;
+      fill_done_cycle = cycle + FillCycles;
+    end
+    if (request != RqRunClear || cycle == request_end_high) filled = cycle >= fill_done_cycle;
+    if (request != RqNone && request != RqRunClear && cycle > request_end_high &&
+        (!recovery_hold || request_ending))
+      request_done();
+    held_before = held_now;
+    capture_held();
     irq_set_now = '0;
     halt_now = 0;
-    while (recent.size() > 0 && cycle - recent[0].cycle > longint'(UnsureWindow))
-      void'(recent.pop_front());
-    if (model_busy) dt_total++;
-    if (run_en) run_cycles++;
+    write_access = apb_req.psel && apb_req.penable && apb_setup_before && apb_req.pwrite;
+    note_read();
+
+    // busy at the port, its bounds and the dead-time counters of this cycle
+    check_busy();
+    if (debug && busy !== port_busy_before)
+      $display(
+          "MODEL cycle %0d: busy %b at the port, bounds %b %b", cycle, busy, busy_low, busy_high
+      );
+    if (busy && !port_busy_before) port_busy_bunches = 0;
+    port_busy_before = busy;
+    count_dead_time();
+    if (held_now.run_en) run_cycles++;
     if (meas_on) begin
       meas_cycles++;
       if (model_busy) meas_busy++;
     end
 
     // a link reset acts on the word of its own access phase
-    link_reset_now = apb_req.psel && apb_req.penable && apb_req.pwrite &&
-        apb_req.paddr == RegLinkReset && !write_refused(RegLinkReset, apb_req.pwdata,
-                                                        apb_req.pstrb);
-    if (link_reset_now) begin
-      for (int link = 0; link < int'(NumLinks); link++) if (apb_req.pwdata[link]) link_reset(link);
-    end
+    link_reset_now = write_access && apb_req.paddr == RegLinkReset && !write_refused(
+        RegLinkReset, apb_req.pwdata, apb_req.pstrb) && |apb_req.pwdata[NumLinks-1:0];
+    if (link_reset_now) link_reset_request(apb_req.pwdata[NumLinks-1:0]);
     if (filled) tb_top.u_ref_inject.step();
     if (filled) begin
       for (int link = 0; link < int'(NumLinks); link++) begin
         link_cycle(link, tb_top.u_ref_inject.word(link, link_in[link]));
-        if (lk_reset_timer[link] > 0 && !recovery_hold) begin
-          lk_reset_timer[link]--;
-          if (lk_reset_timer[link] == 0) set_irq(IrqLinkResetDone);
-        end
       end
     end
     publish();
+    port_word();
     builder_step();
-    if (recovery_timer > 0 && !recovery_hold) begin
-      recovery_timer--;
-      if (recovery_timer == 0) set_irq(IrqBuilderResetDone);
-    end
+    time_discards();
     if (filled) trigger_timeouts();
-    if (filled && held_valid) begin
-      trigger_acted = 1;
-      trigger_message(held_msg);
-    end
-    held_valid = filled && run_en && trig_valid;
-    held_msg = trig_msg;
-    held_busy = now_busy;
-    held_age = now_age;
-    held_bunch = now_bunch;
-    held_while_busy_unsure = now_while_busy_unsure;
-    held_l0_busy_unsure = now_l0_busy_unsure;
+    if (filled && held_valid) trigger_message(held_msg);
+    held_valid = filled && held_now.run_en && trig_valid;
+    held_msg   = trig_msg;
+    held_busy  = busy;
+    held_age   = port_busy_bunches;
+    held_bunch = bunch;
+    if (bc_strobe && busy) port_busy_bunches++;
     publish();
-    if (apb_req.psel && apb_req.penable && apb_req.pwrite) begin
+    if (write_access) begin
+      if (debug) $display("MODEL cycle %0d: write %03h %08h", cycle, apb_req.paddr, apb_req.pwdata);
       apb_write(apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
+    end
+    if (cycle == halt_clear_at) begin
+      if (!halt_now) halted = 0;
+      halt_clear_at = -1;
     end
     tb_top.u_ref_inject.apb_cycle();
     tb_top.u_ref_log.cycle_end();
+    if (cycle == counter_clear_at) begin
+      clear_counters();
+      counter_clear_at = -1;
+    end
+    if (request == RqRunClear && cycle == request_end_high) request_done();
     update_busy();
   endtask
 
@@ -1507,6 +1793,7 @@ module tev_ref_model
       reset_all();
     end else begin
       cycle++;
+      if (!sync_second) apb_setup_before = 0;
       was_active  = sync_second;
       sync_second = sync_first;
       sync_first  = 1;
@@ -1516,6 +1803,7 @@ module tev_ref_model
 
   initial begin
     cycle = 0;
+    last_step_time = 0;
     bunch = 0;
     previous_bunch = 0;
     next_id = 0;
@@ -1525,16 +1813,14 @@ module tev_ref_model
     events_aborted = 0;
     builder_resets = 0;
     run_clears = 0;
-    recovery_hold = 0;
     l0_taken = 0;
     l0_refused = 0;
     l0_unsure = 0;
+    busy_errors = 0;
+    busy_reports = 0;
+    recovery_hold = 0;
     read_last_done = 0;
-    busy_change_cycle = 0;
-    busy_change_exact = 0;
-    busy_rise_exact = 0;
-    busy_age_at_fall = 0;
-    trigger_acted = 0;
+    read_cycle = -1;
     meas_on = 0;
     stat_clear();
     sync_first  = 0;

@@ -76,6 +76,10 @@ package tev_tb_pkg;
   localparam int unsigned DefaultSlotReserve = 1;
   localparam int unsigned DefaultPageReserve = 96;
 
+  // TIMING OF THE SPECIFICATION
+  localparam int unsigned FillCycles = 514;  // first cycle out of reset to FILL_DONE
+  localparam int unsigned RunClearCycles = 520;  // access phase of the write to D
+
   // FRAGMENT LAYOUT
   localparam int unsigned HeaderWords = 20;
   localparam int unsigned TrailerWords = 3;

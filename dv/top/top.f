@@ -8,6 +8,6 @@ dv/top/tev_ref_model.sv
 dv/top/tev_ref_inject.sv
 dv/top/tev_ref_log.sv
 dv/top/tev_scoreboard.sv
-dv/top/tev_top_loopback.sv
+dv/top/tev_cov.sv
 +incdir+dv/top
 dv/top/tb_top.sv
