@@ -34,6 +34,17 @@ export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-1200}
 known_list=${KNOWN_ISSUES:-dv/known_issues.list}
 mkdir -p "$LOGS" "$RESULTS"
 
+# COMPILER CACHE
+# Every testbench compiles the same Verilator runtime, and a rebuild after a small
+# change repeats many compiles. ccache caches a compile that uses a precompiled
+# header only with these sloppiness settings, and it would otherwise refuse the
+# generated headers as written too recently.
+if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$(cd "${BUILD_DIR:-build}" && pwd)/ccache}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
 # TEST LIST
 tests=()
 declare -A seen=() build_of_top=()

@@ -23,6 +23,22 @@ def invert_condition(line):
     return line
 
 
+def stuck_condition(value):
+    # The whole condition of an if is replaced by a constant.
+    def apply(line):
+        match = re.search(r"\bif \(", line)
+        if not match:
+            return line
+        depth = 0
+        for pos in range(match.end() - 1, len(line)):
+            depth += {"(": 1, ")": -1}.get(line[pos], 0)
+            if depth == 0:
+                return line[:match.end()] + value + line[pos:]
+        return line
+
+    return apply
+
+
 def swap_le_comparison(line):
     # A first " <= " after a plain left-hand side is the nonblocking assignment.
     start = 0
@@ -45,8 +61,32 @@ def swap_ternary_arms(line):
     return line
 
 
+def invert_copy(line):
+    # A plain copy "x <= y;", "x = y;" or "return y;" gets an inverted value.
+    match = re.match(r"^(return |assign [^=]+ = |[^=<>!]+ <= |[^=<>!]+ = )(.+);$", line)
+    if not match or line.startswith(("if ", "else", "end")):
+        return line
+    value = match.group(2)
+    if not re.fullmatch(r"[A-Za-z_][\w.]*(\[[^\]]*\][\w.]*)*", value):
+        return line
+    return match.group(1) + "~" + value + ";"
+
+
+def tie_input(value):
+    # An input port connection ".port (expression)," is tied to a constant.
+    def apply(line):
+        match = re.match(r"^(\.\w+\s*\()(.+)(\),?)$", line)
+        if not match or not re.match(r"[A-Za-z_]", match.group(2)):
+            return line
+        return match.group(1) + value + match.group(3)
+
+    return apply
+
+
 OPERATORS = [
     ("invert condition", invert_condition),
+    ("condition stuck at 1", stuck_condition("1'b1")),
+    ("condition stuck at 0", stuck_condition("1'b0")),
     ("== to !=", replace_first(r" == ", " != ")),
     ("!= to ==", replace_first(r" != ", " == ")),
     ("&& to ||", replace_first(r" && ", " || ")),
@@ -59,12 +99,17 @@ OPERATORS = [
     ("- to +", replace_first(r" - ", " + ")),
     ("flip bit constant", replace_first(r"1'b[01]|(?<![\w'])'[01]",
                                         lambda m: m.group(0)[:-1] + ("0" if m.group(0)[-1] == "1" else "1"))),
-    ("constant 1 to 0", replace_first(r"(?<![\w'.$])1(?![\w'.])", "0")),
+    # A 1 that ends the upper bound of a range ("[Width-1:0]") is left alone, because
+    # a range one bit wider is cut back by the assignment and changes nothing.
+    ("constant 1 to 0", replace_first(r"(?<![\w'.$])1(?![\w'.:])", "0")),
     ("swap ?: arms", swap_ternary_arms),
     ("drop negation", replace_first(r"!(?!=)|~(?![\^&|])", "")),
     ("& to |", replace_first(r" & ", " | ")),
     ("| to &", replace_first(r" \| ", " & ")),
     ("^ to |", replace_first(r" \^ ", " | ")),
+    ("invert copied value", invert_copy),
+    ("tie input to '0", tie_input("'0")),
+    ("tie input to '1", tie_input("'1")),
 ]
 
 text = sys.stdin.read().strip()

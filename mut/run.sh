@@ -3,62 +3,106 @@ set -euo pipefail
 
 usage() {
   cat <<'EOF'
-usage: mut/run.sh [-c] [-f TABLE] [-j JOBS] [ID...]
+usage: mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [ID...]
 Applies each mutant of TABLE (default mut/mutants.tsv) to a copy of the
-repository in $BUILD_DIR/mut/<id>/ and runs its test there with dv/run.sh -k.
-  -c  only rows whose unit (file name without .sv) is in mut/ci_units.txt
-Verdicts: KILLED (the test failed), SURVIVED, ERROR (build error or wall-clock
-timeout, MUT_TIMEOUT seconds, default 300), GONE (the line is no longer in
-the file). The run fails on an unwaived survivor, an ERROR, or more than two
-waivers. A row that does not build or whose line is gone may be removed.
+repository in $BUILD_DIR/mut/<id>/ and runs its tests there with dv/run.sh -k,
+one after the other, until one fails.
+  -e EVERY  only every EVERY-th row of the table, from the first (the CI share)
+Verdicts: KILLED (a test failed), SURVIVED, ERROR (build error or wall-clock
+timeout, MUT_TIMEOUT seconds per test, default 300), GONE (the line is no longer
+in the file). The named tests are first run on an unchanged copy, where every one
+must pass. The last column of a row may hold "equivalent: REASON" (the survivor
+passes only if mut/equiv.sh proves it), "equivalent (argued): REASON" (for an
+equivalence no proof can show), or any other reason, a waiver. The run fails on
+an unwaived survivor, an ERROR, a test that fails without a mutant, or more than
+two waivers. A row that does not build or whose line is gone may be removed.
+Mutants are built with the Verilator options MUT_VERILATOR_FLAGS (see BUILD
+OPTIONS below) through ccache in $BUILD_DIR/mut/ccache, so that a mutant
+recompiles only the module it changes.
 EOF
 }
 
 [[ ${1:-} == --help ]] && { usage; exit 0; }
 cd "$(dirname "$0")/.."
-table=mut/mutants.tsv ci=0 jobs=$(nproc)
-while getopts 'cf:j:h' opt; do
+table=mut/mutants.tsv jobs=$(nproc) every=1
+while getopts 'f:j:e:h' opt; do
   case $opt in
-    c) ci=1 ;;
     f) table=$OPTARG ;;
     j) jobs=$OPTARG ;;
+    e) every=$OPTARG ;;
     *) usage; exit 2 ;;
   esac
 done
 shift $((OPTIND - 1))
+[[ $every =~ ^[1-9][0-9]*$ ]] || { usage; exit 2; }
+[[ -f $table ]] || { echo "mut/run.sh: no table $table"; exit 2; }
 
 export REPO=$PWD WORK=${BUILD_DIR:-build}/mut MUT_TIMEOUT=${MUT_TIMEOUT:-300}
 [[ $WORK == /* ]] || WORK=$PWD/$WORK
 mkdir -p "$WORK/logs"
 
-# SELECTION
-declare -A ci_units=()
-if ((ci)); then
-  while read -r unit _; do
-    [[ -z ${unit:-} || $unit == \#* ]] || ci_units[$unit]=1
-  done <mut/ci_units.txt
+# BUILD OPTIONS
+# Mutants are built apart from make test. Modules stay separate classes (no
+# inlining, no dataflow merging across them) and every generated file is its own
+# compile, so that the compiler cache serves every file but those of the mutated
+# module. Unoptimized C++ compiles three times faster, which outweighs the slower
+# runs of the short unit tests.
+export VERILATOR_EXTRA_FLAGS=${MUT_VERILATOR_FLAGS:--fno-inline -fno-dfg --output-groups 0 \
+-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0}
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$WORK/ccache
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+else
+  echo "mut/run.sh: ccache is not installed, so every mutant compiles its testbench in full"
 fi
+
+# SELECTION
 selected=()
-waivers=0
-while IFS=$'\t' read -r id file _ _ _ _ _ waiver; do
+waivers=0 row=0
+declare -A all_tests=()
+while IFS=$'\t' read -r id _ _ _ _ _ tests waiver; do
   [[ -z $id || $id == \#* ]] && continue
   [[ -n ${waiver:-} && $waiver != equivalent* ]] && waivers=$((waivers + 1))
+  row=$((row + 1))
   if (($# > 0)); then
     [[ " $* " == *" $id "* ]] || continue
-  elif ((ci)); then
-    unit=$(basename "$file" .sv)
-    [[ -n ${ci_units[$unit]:-} ]] || continue
+  elif ((every > 1)); then
+    (((row - 1) % every == 0)) || continue
   fi
   selected+=("$id")
-done < <([[ -f $table ]] && cat "$table")
+  for test in ${tests//,/ }; do
+    all_tests[$test]=1
+  done
+done <"$table"
+
+copy_repo() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$REPO" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+export -f copy_repo
+
+# REFERENCE RUN
+# Every named test must pass on the unchanged design with the mutant build options.
+# This also fills the compiler cache with the objects of every testbench.
+status=0
+if ((${#all_tests[@]} > 0)); then
+  copy_repo "$WORK/reference"
+  pattern="^($(printf '%s\n' "${!all_tests[@]}" | sort | paste -sd '|'))\$"
+  if ! (cd "$WORK/reference" && BUILD_DIR=build KNOWN_ISSUES=/dev/null TEST_TIMEOUT=$MUT_TIMEOUT \
+    dv/run.sh -j "$jobs" -k "$pattern") >"$WORK/logs/reference.log" 2>&1; then
+    grep -E '^FAIL ' "$WORK/logs/reference.log" | sed 's/^/mut\/run.sh: without a mutant: /'
+    echo "mut/run.sh: a named test fails without a mutant, see $WORK/logs/reference.log"
+    exit 1
+  fi
+fi
 
 # ONE MUTANT
 # Writes the verdict and a reason to $WORK/<id>.result.
 run_one() {
-  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6 note=${7:-} dir=$WORK/$1 target verdict reason
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  tar -C "$REPO" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+  local id=$1 file=$2 line=$3 old=$4 new=$5 tests=$6 note=${7:-} dir=$WORK/$1 target
+  local verdict=SURVIVED reason='' test result
+  copy_repo "$dir"
 
   # The line is found by its text, nearest to its recorded number.
   target=$(OLD=$old awk -v recorded="$line" '
@@ -77,17 +121,31 @@ run_one() {
     NR == target { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
     { print }' "$REPO/$file" >"$dir/$file"
 
-  (cd "$dir" && BUILD_DIR=build KNOWN_ISSUES=/dev/null TEST_TIMEOUT=$MUT_TIMEOUT \
-    dv/run.sh -j "$INNER_JOBS" -k "^$test\$") >"$WORK/logs/$id.log" 2>&1 || true
-  reason=$(grep -m1 -E "^(PASS|FAIL) $test( |$)" "$WORK/logs/$id.log" || true)
-  case $reason in
-    "PASS $test") verdict=SURVIVED reason='' ;;
-    *"(build "* | *"(timeout after"*) verdict=ERROR reason=${reason#"FAIL $test "} reason=${reason/"see build/"/"see $dir/build/"} ;;
-    "FAIL $test "*) verdict=KILLED reason=${reason#"FAIL $test "} ;;
-    *) verdict=ERROR reason="no result for $test, see $WORK/logs/$id.log" ;;
-  esac
-  # A survivor marked equivalent passes only with a complete equivalence proof.
-  if [[ $verdict == SURVIVED && $note == equivalent* ]]; then
+  # The tests run one at a time and the first failure stops the mutant.
+  : >"$WORK/logs/$id.log"
+  # A build of the top-level testbench needs about 2 GB, so those run one at a time.
+  for test in ${tests//,/ }; do
+    lock=()
+    [[ $test == top_* ]] && command -v flock >/dev/null && lock=(flock "$WORK/top.lock")
+    (cd "$dir" && BUILD_DIR=build KNOWN_ISSUES=/dev/null TEST_TIMEOUT=$MUT_TIMEOUT \
+      ${lock[@]+"${lock[@]}"} dv/run.sh -j 1 -k "^$test\$") >>"$WORK/logs/$id.log" 2>&1 || true
+    result=$(grep -m1 -E "^(PASS|FAIL) $test( |$)" "$WORK/logs/$id.log" || true)
+    case $result in
+      "PASS $test") continue ;;
+      *"(build "* | *"(timeout after"*)
+        verdict=ERROR reason=${result#"FAIL $test "} reason=${reason/"see build/"/"see $dir/build/"}
+        ;;
+      "FAIL $test "*) verdict=KILLED reason="$test ${result#"FAIL $test "}" ;;
+      *) verdict=ERROR reason="no result for $test, see $WORK/logs/$id.log" ;;
+    esac
+    break
+  done
+
+  # A survivor marked equivalent passes only with a complete equivalence proof, or
+  # with the argument written in its row where no proof can be run.
+  if [[ $verdict == SURVIVED && $note == "equivalent (argued):"* ]]; then
+    verdict=EQUIVALENT reason='(argued in the table)'
+  elif [[ $verdict == SURVIVED && $note == equivalent:* ]]; then
     if mut/equiv.sh "$REPO" "$dir" "$file" >>"$WORK/logs/$id.log" 2>&1; then
       verdict=EQUIVALENT reason='(proved by mut/equiv.sh)'
     else
@@ -100,17 +158,14 @@ run_one() {
 export -f run_one
 
 if ((${#selected[@]} > 0)); then
-  parallel=$((${#selected[@]} < jobs ? ${#selected[@]} : jobs))
-  export INNER_JOBS=$((jobs / parallel > 0 ? jobs / parallel : 1))
   for id in "${selected[@]}"; do
     rm -f "$WORK/$id.result"
     awk -F'\t' -v id="$id" '$1 == id { printf "%s\n%s\n%s\n%s\n%s\n%s\n%s\n", $1, $2, $3, $5, $6, $7, $8 }' "$table"
-  done | xargs -d '\n' -n 7 -P "$parallel" bash -c 'run_one "$1" "$2" "$3" "$4" "$5" "$6" "$7"' _
+  done | xargs -d '\n' -n 7 -P "$jobs" bash -c 'run_one "$1" "$2" "$3" "$4" "$5" "$6" "$7"' _
 fi
 
 # REPORT
 declare -A count=([KILLED]=0 [EQUIVALENT]=0 [SURVIVED]=0 [ERROR]=0 [GONE]=0)
-status=0
 for id in "${selected[@]}"; do
   read -r verdict reason <"$WORK/$id.result" || verdict=ERROR reason="no result"
   waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
@@ -132,8 +187,4 @@ if ((waivers > 2)); then
   status=1
 fi
 echo "${#selected[@]} mutants: ${count[KILLED]} killed, ${count[EQUIVALENT]} equivalent, ${count[SURVIVED]} survived, ${count[ERROR]} error, ${count[GONE]} gone"
-if ((ci)) && ((${#ci_units[@]} > 0)) && ((${#selected[@]} == 0)); then
-  echo "mut/run.sh: no rows for the units in mut/ci_units.txt"
-  status=1
-fi
 exit $status
