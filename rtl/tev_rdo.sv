@@ -161,7 +161,14 @@ module tev_rdo #(
 
   assign pause_hold = fifo_valid && head.first && pause_q && !offered_q;
   assign rdo_valid  = fifo_valid && !pause_hold;
-  assign rdo_word   = head;
+
+  // The FIFO entries have no reset, so the flags are masked while it is empty and
+  // the stream leaves reset with known first and last outputs.
+  always_comb begin
+    rdo_word       = head;
+    rdo_word.first = head.first && fifo_valid;
+    rdo_word.last  = head.last && fifo_valid;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
