@@ -4,6 +4,7 @@ SHELL := bash
 BUILD ?= build
 PDK_ROOT ?= /opt/pdk
 SRAM_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+STDCELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 RTL_FILES := $(filter %.sv,$(shell cat rtl/tev.f))
 # Until the top level exists every module in the design file list is a top.
 TOP ?= $(if $(filter rtl/tev_top.sv,$(RTL_FILES)),tev_top,$(shell sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(RTL_FILES)))
@@ -13,7 +14,7 @@ space := $(subst ,, )
 
 export BUILD_DIR := $(BUILD)
 
-.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta clean
+.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta gls pnr clean
 
 help:
 	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
@@ -22,11 +23,14 @@ help:
 	@echo "make elab        Yosys elaboration: no latch, loop, undriven or multiply driven net"
 	@echo "make model       Murphi models in model/ with rumur"
 	@echo "make formal      SymbiYosys proofs in formal/ at small sizes"
-	@echo "make mutants     every row of mut/mutants.tsv; mutants-ci only the units in mut/ci_units.txt"
-	@echo "mut/draw.sh -n COUNT -t TEST [-c control|data] FILE...  appends mutants to the table"
-	@echo "mut/run.sh [-c] [-f TABLE] [ID...]                         runs mutants on copies"
+	@echo "make mutants     every row of mut/mutants.tsv, each on a copy against the tests of its unit"
+	@echo "make mutants-ci  every fourth row of mut/mutants.tsv, the share that CI runs"
+	@echo "mut/draw.sh -a TOTAL | -n COUNT -t TESTS FILE...    appends mutants to the table"
+	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [ID...]  runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
+	@echo "make gls         gate-level reset test (Icarus) and two top-level tests (Verilator) on the make synth netlist"
+	@echo "make pnr         ORFS layout of tev_top with syn/pnr.mk, in $(BUILD)/pnr (hours)"
 	@echo "make clean       remove $(BUILD)/"
 
 # LINT
@@ -53,15 +57,18 @@ coverage:
 	dv/coverage.sh
 
 # ELABORATION
-# The SRAM macros are read from the PDK as blackboxes. The Slang frontend drives
-# undriven nets from x through a buffer, so such buffers are reported.
+# The SRAM macros and the standard cells are read from the PDK as blackboxes, so the
+# latch of the clock gate cell is not counted. The Slang frontend drives undriven nets
+# from x through a buffer, so such buffers are reported.
 elab:
 	@test -d "$(SRAM_VERILOG)" || { echo "elab: no SRAM models in $(SRAM_VERILOG)"; exit 1; }
+	@test -f "$(STDCELL_LIB)" || { echo "elab: no standard cell library $(STDCELL_LIB)"; exit 1; }
 	@mkdir -p $(BUILD)/elab
 	@for top in $(TOP); do \
 	  echo "yosys elab $$top"; \
 	  TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$top.log -p " \
 	    read_verilog -lib -D FUNCTIONAL $(SRAM_VERILOG)/RM_IHPSG13_[12]P_[0-9]*_bm_bist.v; \
+	    read_liberty -lib $(STDCELL_LIB); \
 	    read_slang -D SYNTHESIS --ignore-assertions --ignore-timing -f rtl/tev.f --top $$top; \
 	    hierarchy -check -top $$top; \
 	    proc; \
@@ -105,7 +112,7 @@ mutants:
 	mut/run.sh
 
 mutants-ci:
-	mut/run.sh -c
+	mut/run.sh -e 4
 
 # SYNTHESIS
 synth:
@@ -120,6 +127,24 @@ SYNTH_NETLIST := $(abspath $(BUILD))/syn/results/ihp-sg13g2/tev/base/1_2_yosys.v
 sta:
 	@test -s "$(SYNTH_NETLIST)" || { echo "sta: no netlist, run make synth first"; exit 1; }
 	DESIGN_NAME=$(TOP) syn/sta.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/sta
+
+# GATE-LEVEL SIMULATION
+# The reset test runs in Icarus Verilog, the top-level tests in Verilator.
+gls:
+	@test -s "$(SYNTH_NETLIST)" || { echo "gls: no netlist, run make synth first"; exit 1; }
+	dv/gls/run.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/gls
+
+# LAYOUT
+# The flow stops at the final report, without metal fill or a merged GDS.
+PNR_WORK := $(abspath $(BUILD))/pnr
+PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+  WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(TOP)
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
+	@test "$(TOP)" = tev_top || { echo "pnr: lays out tev_top only"; exit 1; }
+	$(PNR_FLOW) route
+	$(PNR_FLOW) $(PNR_WORK)/logs/ihp-sg13g2/tev/base/6_report.log
+	syn/pnr_report.sh $(PNR_WORK)
 
 clean:
 	rm -rf $(BUILD)

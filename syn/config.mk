@@ -17,6 +17,10 @@ export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = --ignore-timing
 export SYNTH_ARGS = -noabc
+# Hierarchical synthesis with ABC's area script gives the smallest netlist that meets
+# timing before placement (doc/design.rst, Synthesis settings).
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
 
 # SRAM MACROS
 export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)

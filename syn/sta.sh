@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: syn/sta.sh NETLIST OUT_DIR
-# Times the synthesized netlist with OpenROAD at the slow and fast corners and prints
-# the worst setup and hold slack of each. Fails if either corner cannot be timed.
+# Times the synthesized netlist with OpenROAD at the slow and fast corners and prints the
+# worst slack, total negative slack and failing endpoints of setup and hold at each.
+# Fails if a corner cannot be timed or a summary line is missing.
 set -euo pipefail
 netlist=$1 out=$2
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -14,6 +15,8 @@ lefs="$platform/lef/sg13g2_tech.lef $platform/lef/sg13g2_stdcell.lef"
 for macro in $macros; do
   lefs="$lefs $sram/lef/$macro.lef"
 done
+
+# CORNERS
 status=0
 for corner in slow fast; do
   case $corner in
@@ -27,7 +30,25 @@ for corner in slow fast; do
   done
   STA_CORNER=$corner STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist STA_OUT=$out \
     DESIGN_NAME=${DESIGN_NAME:-tev_top} SDC_FILE=$repo/syn/constraint.sdc \
-    openroad -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$out/sta_$corner.log" 2>&1 || status=1
-  grep '^STA ' "$out/sta_$corner.log" || { echo "sta: $corner corner not timed, see $out/sta_$corner.log"; status=1; }
+    openroad -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$out/sta_$corner.log" 2>&1 || {
+    echo "sta: OpenROAD failed at the $corner corner, see $out/sta_$corner.log"
+    status=1
+  }
+done
+
+# SUMMARY
+printf '%-6s %-6s %12s %12s %18s\n' corner check "worst (ns)" "tns (ns)" "failing endpoints"
+for corner in slow fast; do
+  for check in setup hold; do
+    line=$(grep -E "^STA $corner $check worst_slack -?[0-9.]+ ns tns -?[0-9.]+ ns failing_endpoints [0-9]+$" \
+      "$out/sta_$corner.log" 2>/dev/null || true)
+    if [[ -z $line || $(wc -l <<<"$line") -ne 1 ]]; then
+      echo "sta: no $check summary at the $corner corner, see $out/sta_$corner.log"
+      status=1
+      continue
+    fi
+    read -r _ _ _ _ worst _ _ tns _ _ failing <<<"$line"
+    printf '%-6s %-6s %12s %12s %18s\n' "$corner" "$check" "$worst" "$tns" "$failing"
+  done
 done
 exit $status

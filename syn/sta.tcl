@@ -19,8 +19,15 @@ repair_design
 
 report_checks -path_delay max -group_path_count 5 -digits 3 > $::env(STA_OUT)/setup_$corner.rpt
 report_checks -path_delay min -group_path_count 5 -digits 3 > $::env(STA_OUT)/hold_$corner.rpt
+report_checks -path_delay max -to [all_outputs] -digits 3 > $::env(STA_OUT)/setup_outputs_$corner.rpt
 report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 -format end \
-  -slack_max 0 > $::env(STA_OUT)/violators_$corner.rpt
-puts "STA $corner worst_setup_slack [format %.3f [sta::worst_slack -max]] ns"
-puts "STA $corner worst_hold_slack [format %.3f [sta::worst_slack -min]] ns"
-puts "STA $corner setup_tns [format %.3f [sta::total_negative_slack -max]] ns"
+  -slack_max 0 > $::env(STA_OUT)/setup_violators_$corner.rpt
+report_checks -path_delay min -group_path_count 100000 -endpoint_path_count 1 -format end \
+  -slack_max 0 > $::env(STA_OUT)/hold_violators_$corner.rpt
+
+# SUMMARY
+foreach {check delay} {setup max hold min} {
+  puts [format "STA %s %s worst_slack %.3f ns tns %.3f ns failing_endpoints %d" $corner $check \
+    [sta::worst_slack -$delay] [sta::total_negative_slack -$delay] \
+    [sta::endpoint_violation_count $delay]]
+}

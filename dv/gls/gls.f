@@ -1,0 +1,3 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+dv/gls/tev_top.sv

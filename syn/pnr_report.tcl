@@ -1,0 +1,38 @@
+# Post-route figures of the layout at the slow and fast corners, run by OpenROAD.
+define_corners slow fast
+foreach corner {slow fast} {
+  foreach lib $::env(PNR_LIBS_[string toupper $corner]) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $::env(PNR_ODB)
+read_sdc $::env(PNR_SDC)
+read_spef $::env(PNR_SPEF)
+set_propagated_clock [all_clocks]
+
+# AREA
+puts "PNR die_area [ord::get_die_area]"
+puts "PNR core_area [ord::get_core_area]"
+report_design_area
+
+# TIMING AND POWER
+foreach corner {slow fast} {
+  foreach {check delay} {setup max hold min} {
+    set violators $::env(PNR_OUT)/${check}_violators_$corner.rpt
+    report_checks -corner $corner -path_delay $delay -group_path_count 1000000 \
+      -endpoint_path_count 1 -format end -slack_max 0 > $violators
+    set failing 0
+    set file [open $violators]
+    while { [gets $file line] >= 0 } {
+      if { [string match "*VIOLATED*" $line] } {
+        incr failing
+      }
+    }
+    close $file
+    puts [format "PNR %s %s worst_slack %.3f ns tns %.3f ns failing_endpoints %d" $corner $check \
+      [sta::worst_slack -corner $corner -$delay] \
+      [sta::total_negative_slack -corner $corner -$delay] \
+      $failing]
+  }
+  report_power -corner $corner > $::env(PNR_OUT)/power_$corner.rpt
+}
