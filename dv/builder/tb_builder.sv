@@ -1364,6 +1364,42 @@ module tb_builder
     wait_done();
   endtask
 
+  // rst_n falls while an acknowledge is on its way to the port: the port must stay
+  // quiet for the whole reset, which the port check at every rising edge sees.
+  task automatic run_rst_ack();
+    int races;
+    gen_len_min     = 0;
+    gen_len_max     = 300;
+    gen_discard_pct = 50;
+    gen_mask_pct    = 90;
+    random_ports(80);
+    races = 0;
+    for (int round = 0; round < 8; round++) begin
+      int tries;
+      gen_remaining = 12;
+      tries = 0;
+      do begin
+        @(negedge clk);
+        #2;
+        tries++;
+      end while (!(u_builder.pack_ack_valid || u_builder.fetch_ack_valid) && tries < 50_000);
+      if (u_builder.pack_ack_valid || u_builder.fetch_ack_valid) races++;
+      #1;
+      rst_n = 1'b0;
+      bld_rst_n = 1'b0;
+      gen_remaining = 0;
+      wait_cycles(3);
+      @(posedge clk);
+      #1;
+      rst_n = 1'b1;
+      bld_rst_n = 1'b1;
+    end
+    gen_remaining = 10;
+    wait_done();
+    if (races != 8)
+      fail($sformatf("rst_n fell with an acknowledge pending in %0d of 8 rounds", races));
+  endtask
+
   // Builder reset while the DAQ holds rdo_ready low, or pause high, with a discard
   // walk running and a readout queued behind. The ports answer as slowly as at the
   // top level. The reset must end within the bound without the DAQ, and the cut
@@ -1566,6 +1602,7 @@ module tb_builder
       "reset_case4": run_reset_case4();
       "reset_first_cycle": run_reset_first_cycle();
       "rst_mid_stream": run_rst_mid_stream();
+      "rst_ack": run_rst_ack();
       "random": run_random();
       "reset_stall_ready": run_reset_stall(1'b0);
       "reset_stall_pause": run_reset_stall(1'b1);

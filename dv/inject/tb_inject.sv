@@ -700,6 +700,70 @@ module tb_inject;
     drain();
   endtask
 
+  // Every lane holds an expected event on slot 0 through the end of a core reset,
+  // so the event is valid and enabled in the first cycle after rst_n rises. Slot 0 is
+  // also the reset value of the lane's played slot, so a lane that came out of reset
+  // marked as played would skip it.
+  task automatic test_first_cycle();
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        inj_ctl_t value;
+        value = random_ctl(1'b1);
+        value.length = InjLengthWidth'(pick(1, knob_length_max));
+        set_ctl(link, value);
+      end
+      rst_n <= 1'b0;
+      repeat (pick(1, 4)) @(posedge clk);
+      #1;
+
+      // model reset
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        event_t fresh;
+        queue[link].delete();
+        pop_at[link] = -1;
+        timeout_at[link] = -1;
+        ck_state[link] = CkOut;
+        must_start[link] = 1'b0;
+        start_next[link] = 1'b0;
+        foreach (slot_free_at[link][slot]) slot_free_at[link][slot] = 0;
+        fresh.slot = slot_t'(0);
+        fresh.evt = next_evt[link];
+        fresh.bc = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
+        fresh.enabled = 1'b1;
+        fresh.rejected = 1'b0;
+        fresh.timed_out = 1'b0;
+        fresh.expect_play = 1'b1;
+        fresh.played = 1'b0;
+        next_evt[link]++;
+        queue[link].push_back(fresh);
+        events_played[link] = 0;
+      end
+      access_pending = 1'b0;
+      since_reset = 0;
+
+      // exp settles while the core is still in reset
+      @(negedge clk);
+      @(negedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      #1;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (!exp[link].valid || exp[link].slot != slot_t'(0) || !exp[link].enabled) begin
+          fail($sformatf("link %0d: no slot 0 event in the first cycle after reset", link));
+        end
+      end
+
+      drain();
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (events_played[link] != 1) begin
+          fail($sformatf(
+               "link %0d: %0d sections for the slot 0 event after reset", link, events_played[link]
+               ));
+        end
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("TEST=%s", test)) test = "random";
@@ -813,6 +877,10 @@ module tb_inject;
       "reset": begin
         knob_idle_max = 2;
         test_reset();
+      end
+      "first_cycle": begin
+        knob_idle_max = 2;
+        test_first_cycle();
       end
       "random": begin
         knob_faults = 1'b1;

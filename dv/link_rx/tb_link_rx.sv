@@ -1103,6 +1103,52 @@ module tb_link_rx;
     push_item(ItemTimeoutBelow, 120);
   endtask
 
+  // A header whose check waits while masked events close one per cycle, with the
+  // held words past a small cap. The first pair of events crosses a change of event
+  // counter bits 23:16 at a header that closes the open section without an END pair.
+  // The variant with a header of the last masked event must end stray.
+  task automatic build_wait_hold();
+    int unsigned first;
+    cfg_cap = 2;
+    first   = define_event(24'h12_FFFF, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+    void'(define_event(24'h13_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+    push_item(ItemWaitQueued, first + 1);
+    push_header(first);
+    push_payload(2, 0);
+    push_section(first + 1, 3);
+    for (int unsigned count = 3; count <= 6; count++) begin
+      for (int unsigned gap = 0; gap <= 3; gap++) begin
+        for (int unsigned variant = 0; variant < 3; variant++) begin
+          int unsigned base;
+          int unsigned following;
+          base =
+              define_event(24'h13_0100 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          for (int unsigned index = 0; index < count; index++) begin
+            void'(define_event(24'h13_0100 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                               1'b0));
+          end
+          following =
+              define_event(24'h13_0100 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          push_item(ItemWaitQueued, following);
+          push_header(base);
+          push_payload(1, 0);
+          push_end_word();
+          push_word(1'b1, 1'b0, EndWord, 1'b1);
+          if (gap > 0) push_item(ItemQuiet, gap);
+          if (variant == 2) begin
+            // header of the last masked event, then the following event's section
+            push_section_tight(following - 1, 3, 1'b1);
+            push_section(following, 1);
+          end else begin
+            push_section_tight(following, 3 + variant, 1'b1);
+          end
+        end
+      end
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+
   // RUN
   task automatic final_report();
     if (fail_count == 0) begin
@@ -1162,6 +1208,7 @@ module tb_link_rx;
       "ahead_masked_tight": build_ahead_masked(1'b1);
       "skip_masked": build_skip_closes(1'b0);
       "skip_overdue": build_skip_closes(1'b1);
+      "wait_hold": build_wait_hold();
       "bad_bunch": build_bad_bunch();
       "reset_words": build_reset_words();
       "empty_burst": build_empty_burst();
