@@ -70,6 +70,98 @@ Budgets
      - 256 B = 32 lines, 512 pages
      - a section of the 4 KiB cap uses at most 16 pages
 
+Area budget
+-----------
+
+The area target is standard-cell area under 40 % of the SRAM macro area in
+``make synth``. With 4.68 mm2 of macros that leaves 1.87 mm2 of cells. We set the
+budget per unit in area, at most 70,000 um2 for each link (receiver and injector
+lane) and 0.95 mm2 for everything else. The table gives the budget and the result of
+``make synth`` with the settings of ``syn/config.mk`` (hierarchical, ABC area
+script), as printed by ``syn/area.sh``. The "before" column is the same synthesis of
+the RTL before the area work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - budget (um2)
+     - before (um2)
+     - result (um2)
+     - flops
+   * - one link receiver
+     - 70,000 with its lane
+     - 90,500
+     - 87,720
+     - 1,090
+   * - one injector lane
+     -
+     - 7,560
+     - 7,600
+     - 40
+   * - control path (``tev_ctrl``)
+     - 0.95 mm2 for all of these
+     - 338,600
+     - 308,100
+     - 1,779
+   * - register file with counters
+     -
+     - 352,000
+     - 240,200 and a 256 x 16 macro
+     - 2,361
+   * - builder
+     -
+     - 169,200
+     - 134,800
+     - 1,634
+   * - memory arbiter
+     -
+     - 158,600
+     - 157,900
+     - 858
+   * - trigger log
+     -
+     - 40,600
+     - 40,500
+     - 437
+   * - page allocator
+     -
+     - 35,000
+     - 35,100
+     - 266
+   * - descriptor store
+     -
+     - 31,900
+     - 32,200
+     - 247
+   * - readout interface
+     -
+     - 38,500
+     - 18,300
+     - 139
+   * - everything but links and lanes
+     - 950,000
+     - 1,180,000
+     - 972,700
+     -
+   * - whole block
+     - 1,870,000
+     - 2,360,000
+     - 2,116,500
+     - 21,298
+
+The block is at 45.3 % of the macro area, so the target is missed. The links are the
+cause. Clock gates on the line FIFO, the record FIFO and the wide link registers and a
+cheaper bunch-counter mapping brought a link to 74,500 um2 with the old queue of
+four closes with data, but that queue had to grow to eight entries (see Close
+bound), which adds about 14,000 um2 a link. The eight entries take 21,300 um2 of
+each link. Outside the links the budget is nearly met, mostly by the counter
+macro, the trigger record read from the descriptor macros and a two-word readout
+FIFO. The next candidates are the closes with data (a CRC and a length per entry,
+which could be written to event memory behind the section instead of queued), the
+write crossbar of the memory arbiter (about 85,000 um2) and the per-link expected
+event multiplexers of the event controller (about 60,000 um2).
+
 Event memory
 ------------
 
@@ -182,26 +274,78 @@ it known whether the event is in the mask and before its deadline.
 Closes
 ~~~~~~
 
-Every close goes into a record FIFO of eight entries (slot, flags, mask bit, data
-bit), one for each slot, so it can never fill. A close with data also puts its
-length, CRC and, once its last line and chain write are done, its first page into a
-FIFO of four entries. The record at the head goes to the descriptor store when it
-has no data, or when its data entry is done. All closes of a link therefore keep
-queue order, and a run of empty sections or masked events never stalls the link
-(R10).
+Every close goes into a record FIFO (slot, flags, mask bit, data bit). A close with
+data also puts its length and CRC into a data FIFO, and its first page once its last
+line and chain write are done. The record at the head goes to the descriptor store
+when it has no data, or when its data entry is done. All closes of a link therefore
+keep queue order, and a run of empty sections or masked events never stalls the
+link (R10).
 
-Four data entries are enough while closes with data cannot pile up faster than the
-store takes them. A close with data needs a stored word, so two of them are at least
-four cycles apart, the last line is written within sixteen cycles of the close, and
-the descriptor store serves a link within four of its macro's close cycles. The
-assertion on the data FIFO checks the bound in every test. The unit test
-``back_to_back`` runs sections of zero to four words against a store that makes a
-close wait up to six cycles. A store that makes sections of one word wait longer
-would need more entries.
+Close bound
+~~~~~~~~~~~
+
+A link closes its expected event and then moves on to the next entry of the event
+queue, so every record it holds names a different slot. A slot stays in ACQUIRE
+until the descriptor store has taken the close of every enabled link, so it cannot
+come back to a link while that link still holds its record. A link therefore never
+holds more than ``NumSlots`` (8) records, and a record FIFO of eight entries can
+never overflow.
+
+We size both FIFOs for the case in which every link closes overdue events at once
+behind the slowest descriptor store service:
+
+* Each dead link closes its eight overdue events in eight consecutive cycles, so
+  the twelve links ask for 96 closes within eight cycles.
+* Each of the three descriptor macros takes at most one close a cycle, round robin
+  over its four links. A trigger record write at every accepted L0 (up to one every
+  second cycle) and a read that has waited four cycles (one in five cycles) go
+  first.
+* The 32 closes of one macro then need at least 32 cycles, and about 40 with the
+  reads (no L0 is accepted while all eight slots are held). A link's eighth close is
+  pushed after eight cycles, when at most two of its closes have been taken, so six
+  or more records of a link wait at once and a queue of fewer than eight can fill.
+
+A close with data needs a stored word, so two of them are at least four cycles
+apart (HEADER, two header words, one payload word, and the next HEADER closes the
+section with NO_END). Under the same service a waiting close is taken about once in
+eight cycles (four links and an L0 write every second cycle), so closes with data
+pile up as fast as records do. The store gives no rate per link that would bound
+them lower, so the data FIFO also has ``NumSlots`` entries. With four entries it
+overflowed in the unit test ``close_burst`` (one-word sections every four cycles
+against a store that takes a close after eight cycles of waiting).
+
+Assertions in ``tev_link_store`` check that no record and no close with data is
+pushed into a full FIFO, and that data entries never outnumber records. They are on
+in every test, among them ``close_burst``, ``empty_burst``, ``back_to_back``,
+``top_r10_empty_sections`` and ``top_r10_dead_links``.
 
 The two END words are added to the CRC after the close, in two cycles through the
 same 16-bit step as the payload, while the next section is still in its header. This
 saves the 32-bit constant append that a close in one cycle would need.
+
+Clock gates
+~~~~~~~~~~~
+
+Storage that is written in few cycles and read through a multiplexer is held in
+``tev_gated_reg``, one for each group of flops written together. In synthesis it
+is a ``tev_clock_gate`` and flops on the gated clock, which removes the write-enable
+multiplexer in front of every flop, about 16 um2 a bit against 27 um2 for a gate.
+The gated groups are the four lanes of the assembly register, every entry of the
+line FIFO and of both close FIFOs (``tev_gated_fifo`` and the data FIFO), the three
+header fields of the parser, and the previous page register. The current and first
+page registers are reset, so they keep an enable on ``clk``. The PDK has no flop
+without reset, so the hierarchical unit synthesis gives every ``tev_gated_reg`` its
+own tie cell for the reset pin, about 250 um2 a link.
+
+``tev_clock_gate`` is the PDK's latch-based gate ``sg13g2_lgcp_1`` in synthesis and
+a latch that is open while ``clk`` is low, followed by an AND, in simulation. In RTL
+simulation ``tev_gated_reg`` is a flop on ``clk`` with an enable instead. Both forms
+load at the same edges because every enable comes from logic on ``clk``. We keep the
+gated clocks out of RTL simulation because hundreds of them made the top-level tests
+run 1.7 times slower in Verilator. The gate-level run (``make gls``) simulates the cell itself. The unit
+tests ``link_clock_gate`` and ``link_clock_gate_cell`` compare the latch model, both
+forms of the register and the gated FIFO with an enable flop and a queue model,
+and pulse the enable while ``clk`` is high to check that the latch hides it.
 
 Flops
 ~~~~~
@@ -223,13 +367,39 @@ Flops
      - 59
    * - close records, 8 x 13 bits and pointers
      - 114
-   * - closes with data, 4 x 53 bits and pointers
-     - 224
+   * - closes with data, 8 x 53 bits and pointers
+     - 441
    * - total
-     - 873
+     - 1090
 
-The old close queue of eight full descriptors took 537 flops a link, now 338. The
-line FIFO and the assembly register are the four-line buffer that the memory
+The two close FIFOs take 555 flops, about as many as the old queue of eight full
+descriptors (537), because the close bound needs eight entries in both.
+
+.. list-table:: Cell area of one link receiver, ``make synth TOP=tev_link_rx SYNTH_HIERARCHICAL=1 ABC_AREA=1``, clock gates included
+   :header-rows: 1
+
+   * - part
+     - flops
+     - um2
+   * - parser (``tev_link_parse``)
+     - 140
+     - 22,526
+   * - store: assembly, spares, write stage, closes with data
+     - 569
+     - 41,382
+   * - line FIFO
+     - 267
+     - 16,447
+   * - close records
+     - 114
+     - 7,865
+   * - total
+     - 1090
+     - 88,220
+
+This is above the budget of 70,000 um2 for a link receiver with its injector lane
+(7,557 um2 with ``TOP=tev_pattern_lane``). The closes with data alone take about
+23,000 um2. The line FIFO and the assembly register are the four-line buffer that the memory
 arbiter's wait bound relies on, and the CRC, length and header fields are one of
 each. We keep these in flops because they are written every cycle by one link and a
 shared macro would need twelve write ports. Configuration (cap, bunch offset, orbit
@@ -278,6 +448,27 @@ first word still held in the packer's output register and leave the event queued
 From the first word on, the readout interface has an open fragment that it can close
 by itself, and that is what keeps the DAQ out of a builder reset.
 
+Trigger record
+~~~~~~~~~~~~~~
+
+The trigger record is not copied into the builder. The descriptor store answers a
+read from the macro outputs, which hold the last row read until the next read
+reaches the macros, two cycles after that read is taken. The event fetch stage
+reads the record of the next readout ahead and then makes no other descriptor read
+until the packer has the header words that carry it. The packer moves one record
+field a cycle, ahead of the header word that needs it, through a single select into
+a 32-bit register, so the 5.0 ns outputs of the 64 x 64 macros pass one multiplexer
+before a flop.
+
+The section descriptors are read from the sixth header word on, which leaves a gap
+of about one cycle before H8 on an idle descriptor store. They are read at once when
+the readout interface holds the packer or a builder reset comes, because a discard
+behind the readout must not wait for the DAQ. The record rows are then gone, and
+the event fetch stage reads the record again before the packer sends the rest of
+its words and before it takes a discard. The slot is acknowledged only after the
+section descriptors are read, since a readout without links can reach its trailer
+before that.
+
 A builder reset acts on all stages in its first cycle:
 
 * the packer withdraws the word it offers and empties the read-data FIFO as lines
@@ -305,8 +496,9 @@ A chain walk costs one next-pointer read a page. At the top level the builder wa
 at most 12 cycles for the round-robin next-table port, the read takes three cycles,
 and returning the page and stepping on take two more, 17 cycles in all. The 20
 cycles a page of the specification leave a margin. The fixed 200 cycles cover the
-four descriptor reads of a discard (at most eight cycles each), a burst already
-offered (four lines that can each wait 13 cycles at a bank, plus four cycles of read
+four descriptor reads of a discard or of the cut readout (at most eight cycles
+each; a discard is not taken while the descriptors of a started readout are unread),
+a burst already offered (four lines that can each wait 13 cycles at a bank, plus four cycles of read
 latency), the link steps of both walks and the acknowledge.
 
 The tests ``builder_reset_stall_ready`` and ``builder_reset_stall_pause`` give every
@@ -317,7 +509,8 @@ size running. The longest reset we saw was 4,173 cycles, against bounds near 7,0
 Flops
 ~~~~~
 
-.. list-table:: Flops of the builder and readout interface (Yosys, before mapping)
+.. list-table:: Flops and area of the builder and readout interface (``make synth``
+   with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``, each unit as ``TOP``)
    :header-rows: 1
 
    * - group
@@ -326,22 +519,27 @@ Flops
      - 732
    * - read-data FIFO, 8 lines of 64 bits, and pointers
      - 522
-   * - trigger record, status, link mask and slot of the prepared readout
-     - 195
+   * - status, link mask and slot of the prepared readout
+     - 23
+   * - record field register and its valid flags
+     - 35
    * - packer output register and section CRC
      - 66
    * - discard walk, line fetch position, packer sequence and port owners
-     - 263
-   * - builder total
-     - 1,778
-   * - readout FIFO, 8 x 34 bits, and pointers
-     - 282
+     - 256
+   * - builder total (134,300 um2 with 12 clock gates)
+     - 1,634
+   * - readout FIFO, 2 x 34 bits, and pointers
+     - 72
    * - trailer state, word count, fragment CRC and mismatch mask
-     - 65
-   * - readout interface total
-     - 347
+     - 67
+   * - readout interface total (18,400 um2 with 2 clock gates)
+     - 139
 
-None of these stores fits a macro better than flops. The descriptors are read by
+The descriptors of each group of three links, each entry of the read-data FIFO and
+each entry of the readout FIFO are held in a ``tev_gated_reg``, which is clocked
+only when it is written (see Clock gates), so these 1,312 flops have no hold
+multiplexer. None of these stores fits a macro better than flops. The descriptors are read by
 three consumers in different orders (header words, line fetch and section ends, CRC
 words), and a 64 x 64 macro is 50,500 um2 against about 36,000 um2 for the 732
 flops. The read-data FIFO would need two 64 x 32 two-port macros of 52,600 um2 each
@@ -350,26 +548,140 @@ with six lines the unit utilization test falls from 99.5% to 83%. A re-read of t
 stored CRCs from the descriptor store for the CRC words would save 384 flops but
 stall the twelve CRC words on four reads of at least three cycles each.
 
-The readout FIFO could hold two words, since a two-entry FIFO passes a word a cycle
-and the unit utilization test gives 99.53% with two entries as with eight. It stays
-at eight because ``builder_rst_mid_stream`` (power-on reset in mid-stream) loses a
-fragment with two entries, and the cause is not yet found.
+The readout FIFO holds two words, the fewest that pass a word a cycle, because
+``tev_fifo`` does not take a word while full. With two words ``top_target_rdo_util``
+gives the figure listed in the README. One word halves the rate. The read-data FIFO
+keeps eight lines: with seven the unit utilization test falls to 96.8%. Both FIFOs
+also run at their smallest legal depths (one word, and one burst of lines) in the
+``builder_min_*`` tests, with builder resets, ``rst_n`` in mid-stream, backpressure,
+pause and run clear.
+
+Control path
+------------
+
+The trigger receiver keeps, for each slot, only what its checks and the links need:
+the event, bunch and orbit counters, the L0 time and the queue rank. The trigger
+record goes from the port register to the descriptor store in the cycle the L0 is
+taken, so the class mask has no copy in the control path and the MEC holds no
+record register. The descriptor store takes a record in every cycle once it is out
+of reset, and an L0 is refused in a cycle where it is not ready.
+
+A decision is matched on the event counter of every slot. The counters and the age
+of the matched entry are then selected by the one-hot match and compared once, so
+the bunch, orbit and window compares are not repeated per slot. The timeout flags
+are kept in flops and computed a cycle ahead from the present age, against a limit
+lowered by one in cycles with a bunch strobe.
+
+The areas below were measured with ``make synth TOP=<unit> SYNTH_HIERARCHICAL=1
+ABC_AREA=1``, each unit synthesized alone. They include the unit's arbiters and
+FIFOs and leave out its macros.
+
+.. list-table:: Area of the control and memory units
+   :header-rows: 1
+
+   * - unit
+     - area before (um2)
+     - flops before
+     - area now (um2)
+     - flops now
+   * - ``tev_mec``
+     - 172,715
+     - 860
+     - 161,448
+     - 676
+   * - ``tev_mem_arb``
+     - 158,615
+     - 858
+     - 158,615
+     - 858
+   * - ``tev_trig_rx``
+     - 136,601
+     - 792
+     - 108,873
+     - 792
+   * - ``tev_page_alloc``
+     - 35,010
+     - 266
+     - 35,010
+     - 266
+   * - ``tev_busy``
+     - 29,248
+     - 121
+     - 29,199
+     - 121
+   * - total
+     - 532,189
+     - 2,897
+     - 493,145
+     - 2,713
+
+The budget for these five units is 0.42 mm2, and they are still above it. Judged
+from the cell mix of the reports, about 60,000 um2 of the MEC is the expected-event
+multiplexer (two 8:1 selections of 36 bits for each of the twelve links, with its
+fanout buffers), and about 85,000 um2 of the memory arbiter is the write crossbar of
+8 banks by 75 bits by 12 links. Neither shrinks without a change of structure. Write
+lanes were not built (R17). With the fullest line FIFO first in each lane, a lane
+offers its fullest link even while that link's bank is held by the residue wave, so
+the other links of the lane wait behind it although their banks are free.
 
 Register file and recovery
 --------------------------
 
-The register file keeps its counters in flops. We considered moving the 96 link
-counters into a single-port macro with read-modify-write. Every link can report a
-stray word and a code-error word in every cycle, so each counter then needs a pending
-count in flops that covers one sweep of the macro (8 bits for 96 counters at two
-cycles each). That keeps half of the 1,536 counter flops, adds an adder per row and
-an APB wait state, and the macro itself (28,100 um2 for 256 x 16, 50,500 um2 for
-64 x 64) costs about as much as the 768 flops saved. Violation codes 0, 14 and 15
-never occur, so they have no counter.
+The 96 link counters and the 13 violation counters live in a 256 x 16 single-port
+macro. Every counter also has a 9-bit pending count of the increments not yet in the
+macro, and a sweep adds the pending count of one counter to its word in two cycles, a
+read and a write, visiting the counters in turn. Every link can report a stray word
+and a code-error word in every cycle, so the pending counts must cover one whole
+sweep. An APB read of ``LINK_ERR`` or ``VIOL_COUNT`` takes the macro port in its
+setup phase and the pending multiplexer in the next cycle, where the word and its
+pending count are added and registered. So these reads keep the timing of every
+other register. The sweep then reads its word again, and with back-to-back reads it
+advances one counter in three cycles, at most 330 cycles a sweep, which 9 bits
+cover.
 
-Answers from the log and pattern windows are registered before PRDATA (33 flops),
-because the units answer from macro outputs late in the cycle and PRDATA leaves the
-block. The snapshot is 144 flops with an enable.
+A counter clear empties the pending counts and restarts the sweep at counter 0.
+Words at or past the sweep index have not been written since the clear and count as
+zero until the sweep rewrites them, so the clear acts in one cycle and the macro is
+never cleared. The same rule covers the undefined macro contents after reset. The
+sweep and the read share one pending multiplexer and one saturating adder, and the
+counter module carries plain counters in its assertions to check every read.
+Violation codes 0, 14 and 15 never occur, so they have no counter.
+
+The table compares the register file with its counters in flops and the address
+decoded in the access phase (before) with the present one.
+
+.. list-table:: Register file units, ``make synth`` with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``
+   :header-rows: 1
+
+   * - unit
+     - flops before
+     - area before (um2)
+     - flops
+     - area (um2)
+   * - ``tev_counters``
+     - 2,128
+     - 234,946
+     - 1,382
+     - 149,746 and 28,178 of macro
+   * - ``tev_regs`` without the counters
+     - 978
+     - 116,968
+     - 979
+     - 90,375
+   * - ``tev_trig_log`` without its macro
+     - 437
+     - 40,628
+     - 437
+     - 40,494
+   * - total with the macro
+     - 3,543
+     - 392,542
+     - 2,798
+     - 308,793
+
+Answers from the log and pattern windows go through the same 32 read data flops as
+register reads, because the units answer from macro outputs late in the cycle and
+PRDATA leaves the block. The snapshot is 144 flops with an enable.
 
 The recovery controller passes the link reset, builder reset and halt clear pulses of
 the register file straight to the units, so a request acts in the cycle after its
@@ -391,7 +703,72 @@ reset. The recovery controller reads the release from the synchronizer's second
 stage (``released``) rather than from the reset net, which is a long buffer tree
 after placement.
 
-The APB port decodes a transfer from registers loaded in its setup phase, so PRDATA,
-PREADY and PSLVERR come from flops and simple gates on PSEL and PENABLE, and no path
-runs from the APB inputs through the address decode to the outputs. Reads return the
-value of their access-phase cycle as before.
+The APB port decodes the address in the setup phase into a 6-bit register code and
+a 12-bit word offset. The access phase therefore starts from 18 flops with a small
+load, where the 16 address flops used to drive the read multiplexer and every write
+enable. Register reads take one wait state, in which the read multiplexer is
+registered, so PRDATA leaves a flop. The counter clear of ``CMD`` is registered once
+more before it fans out to about 2,000 counter and log flops, and acts one cycle
+later. PREADY and PSLVERR come from flops and simple gates on PSEL and PENABLE. A
+transfer whose setup phase falls in reset is decoded in its first access cycle
+instead, because the decode flops cannot load in reset.
+
+Synthesis settings
+------------------
+
+``make synth`` runs the OpenROAD-flow-scripts synthesis with ``syn/config.mk``, and
+``make sta`` times its netlist before placement at the slow and fast corners. We
+synthesized the same RTL four ways, flat or hierarchical (``SYNTH_HIERARCHICAL``) and
+with ABC's speed or area script (``ABC_AREA``), and kept the smallest netlist that has
+no failing setup endpoint in ``make sta``. The cell area excludes the 27 SRAM macros
+(4.68 mm2 by their LEF sizes), and the ratio is the one the area target is set on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hierarchy
+     - ABC script
+     - cell area (mm2)
+     - ratio to macros
+     - worst setup slack slow / fast (ns)
+     - failing setup endpoints slow / fast
+   * - flat
+     - speed
+     - 2.695
+     - 57.6 %
+     - -0.933 / +3.944
+     - 63 / 0
+   * - flat
+     - area
+     - 2.889
+     - 61.8 %
+     - -2.028 / +4.151
+     - 867 / 0
+   * - hierarchical
+     - speed
+     - 2.130
+     - 45.5 %
+     - +2.710 / +4.656
+     - 0 / 0
+   * - hierarchical
+     - area
+     - 2.116
+     - 45.3 %
+     - +2.779 / +4.466
+     - 0 / 0
+
+``syn/config.mk`` therefore sets ``SYNTH_HIERARCHICAL = 1`` and ``ABC_AREA = 1``. The
+flat netlists are larger mostly because ABC's ``buffer -c`` step puts fanout buffers
+on the whole design at once (0.76 mm2 with the speed script, 0.96 mm2 with the area
+script, against 0.11 mm2 hierarchical). ``syn/area.sh`` reads both report formats and,
+for a hierarchical report, lists the cell area and flops of every unit.
+
+The figures come from ``make sta``, which uses no wire parasitics. Every variant has
+about 1,100 failing hold endpoints there, all at SRAM address, data and enable inputs
+with their 1 ns hold time under an ideal clock. Clock-tree synthesis and hold repair
+in ``make pnr`` remove them (two are left after global routing). Setup after placement
+is worse than these figures show. In ``make pnr`` of an earlier revision of the RTL
+with the same settings, the worst setup slack after global routing was -4.17 ns with
+9,877 failing endpoints (worst of both corners, parasitics estimated from the global
+routes). The long paths cross the 3.8 mm die, for example from the event queue of
+``tev_mec`` through a link parser to its close-record FIFO.

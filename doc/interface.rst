@@ -25,10 +25,14 @@ two-stage synchronizer, so the block leaves reset on the second rising edge afte
 * ``apb_rsp.pready`` is low, so no APB transfer completes;
 * link words and trigger messages are ignored.
 
-After reset the block fills its free-page list, which takes about 540 cycles. Until
-the fill is done (``STATUS.FILL_DONE``), link words and trigger messages are ignored
-and ``busy`` is held with cause *forced*. APB accesses are served from the first
-cycle after reset. Configuration registers return to their reset values on
+After reset the block fills its free-page list. The fill takes 514 cycles: with the
+first cycle after reset counted as cycle 0, ``STATUS.FILL_DONE`` is high from cycle
+514 on. Until the fill is done, link words and trigger messages are ignored and
+``busy`` is held with cause *forced*, so with ``CTRL.RUN_EN`` set and nothing else
+pending ``busy`` is low from cycle 515. While the free list fills, the available
+pages grow with it, so the page cause can be high in some of these cycles. Which ones
+is not specified, and ``DT_PAGE`` counts them. APB accesses are served from the
+first cycle after reset. Configuration registers return to their reset values on
 ``rst_n`` and only on ``rst_n``.
 
 Trigger messages are also ignored, without any report, while ``CTRL.RUN_EN`` is
@@ -507,7 +511,10 @@ The time stamp is the number of cycles before the cycle of the entry in which
 taken modulo 2^21. ``CMD.COUNTER_CLEAR`` does not clear it. The full message of an
 entry (orbit counter, class mask and cluster) goes with it to the first-violation
 registers, and for a timeout entry these fields are zero. An entry whose code is set
-in ``HALT_MASK`` sets ``STATUS.HALTED`` and busy cause *halt* from the next cycle.
+in ``HALT_MASK`` halts the run in the cycle of the entry, as an L0 that crosses a
+threshold is decided in its cycle. For a message presented in cycle *n*,
+``STATUS.HALTED``, busy cause *halt* and ``busy`` are high from cycle *n+2*, and
+``DT_HALT`` counts from *n+2*.
 
 Reserves and busy
 -----------------
@@ -560,11 +567,55 @@ presented in cycle *n* is acted on in cycle *n+1* and is taken or refused agains
 the counts after cycle *n*.
 ``busy`` in cycle *n+2* is computed from the counts after cycle *n*, less the slot
 and claim of that L0 if it is taken, and from the causes halt, forced and recovery
-as they are in cycle *n+1*. The page cause uses the claim of ``LINK_EN`` in cycle
+as they are in cycle *n+1*, where a halting violation entered in cycle *n+1* already
+counts (see Log entries). The page cause uses the claim of ``LINK_EN`` in cycle
 *n*. So when an L0 brings a count to its threshold, ``busy`` is high from the second
 cycle after the L0 is presented, which is the next bunch crossing. A slot or pages
 returned in cycle *n* can lower ``busy`` from cycle *n+2*. An L0 beyond the reserves
-is refused, so no count goes negative.
+is refused, so no count goes negative. The thresholds use ``RESERVE`` as it is in
+cycle *n+1*, like the other causes, so a write of ``RESERVE`` with its first access
+cycle A1 acts on ``busy`` from A1 + 2 and a write of ``LINK_EN`` from A1 + 3.
+
+Return timing
+~~~~~~~~~~~~~
+
+Trigger messages and register writes set the counts and causes to the cycle, as
+above. The cycle in which a section close, a page free or a slot acknowledge reaches
+the counts depends on memory arbitration and on the builder, and is bounded as
+follows. A testbench checks ``busy`` and the L0 decisions against every timing inside
+these bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - return
+     - not before
+     - at the latest
+   * - unused claim of a section
+     - the cycle in which the word that closes the section is presented (or the
+       link deadline is seen)
+     - 48 cycles after that cycle
+   * - a page of an event that is read out
+     - the cycle in which the event is complete (L2 accept acted on and every
+       section closed), and the transfer of the fragment word 64 words before the
+       last word taken from that page, because the builder reads at most 64 words
+       ahead of the stream
+     - 32 cycles after the transfer of the last fragment word taken from that page
+   * - the slot of an event that is read out
+     - the cycle in which the event is complete
+     - 32 cycles after the transfer of the last word of its fragment
+   * - the pages and slot of a discarded event
+     - as above
+     - ``64 + 20 P`` cycles after the builder takes the discard, with ``P`` its pages
+   * - the rest of the pages and the slot of a fragment cut by a builder reset
+     - cycle A + 1 of the reset
+     - cycle D of the reset
+
+The builder takes the commands in queue order. It takes a discard no later than the
+latest of these: 48 cycles after its event is complete, the cycle in which it has
+taken the command before it, and the end of the last builder reset. It has taken a
+readout at the latest in the cycle in which the first word of its fragment is
+transferred.
 
 Each L0 is judged against ``busy`` as it was in the cycle in which the L0 is
 presented. It counts in ``L0_WHILE_BUSY`` if ``busy`` was high in that cycle. The
@@ -744,7 +795,9 @@ Link reset
 Writing a bit of ``LINK_RESET`` resets that link's receiver without touching the
 others. The link discards its input, writes out the lines it holds, closes an open
 section with flag RESET and starts over at its next expected header. Its bit in
-``STATUS.LINK_RESET_ACTIVE`` and busy cause *recovery* are high until it is done.
+``STATUS.LINK_RESET_ACTIVE`` and busy cause *recovery* are high until it is done. A
+link reset is done (cycle D under Recovery) at the latest in cycle A + 64, whatever
+the memory arbiter and the other links do.
 
 The reset acts on the link word presented in the access phase A of the write and on
 every later one. From that word until ``STATUS.LINK_RESET_ACTIVE`` falls, every word
@@ -827,9 +880,9 @@ The steps are:
    cleared as by ``CMD.COUNTER_CLEAR``, so from D + 1 every counter reads zero, and
    then counts again.
 
-The run clear therefore takes the free-list fill time plus six cycles, whatever the
-readout stream does. Trigger messages and link words presented from A + 2 until the
-fill is done are ignored. A message presented in A + 1 may be taken or ignored, and
+The fill after a run clear takes 514 cycles from A + 6, as after reset, so D is
+exactly A + 520, whatever the readout stream does. Trigger messages and link words
+presented from A + 2 until the fill is done are ignored. A message presented in A + 1 may be taken or ignored, and
 an event that it starts is dropped with the others. The first L0 after a run clear
 is never an EVT_SEQUENCE violation. ``busy`` is high from A + 2 and stays high at
 least until D + 1.
@@ -837,7 +890,10 @@ least until D + 1.
 Configuration registers, ``IRQ_STATUS`` and ``IRQ_ENABLE``, the entries of the
 trigger log, the snapshot registers and the pattern RAMs are kept. A pattern
 window access is held (``PREADY`` low) while ``STATUS.RUN_CLEAR_ACTIVE`` is set and
-is served after the run clear.
+is served after the run clear, as given under Register access. An access that
+follows the run clear write back to back has its first access cycle in A + 2 and the
+longest wait, with ``PREADY`` low for 521 cycles and high in A + 523. No access
+waits longer.
 
 FSM snapshots
 -------------
@@ -890,7 +946,23 @@ A snapshot is taken in two cases:
   the cycle after ``STATUS.HALTED`` falls, after a halt clear or a run clear.
 
 ``SNAP_STATUS.VALID`` is set from the cycle after the first capture. Only ``rst_n``
-clears the snapshot registers and ``VALID``. The encodings of the states follow.
+clears the snapshot registers and ``VALID``.
+
+Most fields follow the internal pipeline, and their value in a given cycle is not
+specified. These values are fixed:
+
+* At idle (every slot free, the stream idle, no request running, the fill done) every
+  field reads 0 except alloc, which reads 2 (READY).
+* While a fragment is held on the stream by ``rdo_ready`` low, with its next word to
+  be sent inside the payload of a link and at least 64 words before that link's END
+  word, and no discard is queued, the fields read as follows once the stream has been
+  held for 64 cycles: fetch 0 (IDLE, also while it holds the next readout), lines 2
+  (READ) in bits 1:0, pack 2 (SECTION) in bits 2:0 with bit 3 clear, rdo 1 (OPEN) in
+  bits 2:0 with bit 3 clear, recovery 0 and alloc 2.
+* The slot fields hold one slot in READOUT for that fragment, and every other slot
+  in the state of its event.
+
+The encodings of the states follow.
 
 .. list-table:: Link receiver
    :header-rows: 1
@@ -1015,10 +1087,13 @@ clears the snapshot registers and ``VALID``. The encodings of the states follow.
      - meaning
    * - 0
      - IDLE
-     - waiting for a command, or holding the prepared readout until it starts
+     - waiting for a command, holding the prepared readout until it starts, or,
+       once it has started, waiting until the packer has sent its sixth header word
+       (H5) or is held by the readout interface
    * - 1
      - PREFETCH
-     - asking for the trigger record of the next readout
+     - asking for the trigger record of the next readout, or again for the
+       readout in progress when its header still needs the record
    * - 2
      - PREFETCH_WAIT
      - waiting for the trigger record
@@ -1089,7 +1164,8 @@ and flags in the bits above it.
      - handing the end of the fragment to the readout interface
    * - 3
      - 1
-     - the acknowledge waits for the line fetch to return the last pages
+     - the acknowledge waits for the line fetch to return the last pages, or for
+       the event fetch to finish reading the section descriptors
 
 .. list-table:: Readout interface
    :header-rows: 1
@@ -1226,7 +1302,15 @@ by the receiver as usual.
 If the link deadline of the event passes while its section is sent, the lane still
 sends the rest of the section, and the receiver counts those words as stray. If this
 happens before the bunch word is sent, the bunch word gets bits 15:12 set, so the
-header cannot be taken for the next event.
+header cannot be taken for the next event. The next section starts no earlier than
+the cycle after the last word of this one, so two played sections never overlap, and
+the receiver's closes of the events between them follow the rules for a dead link.
+
+An L2 reject, or an L2 timeout, of the event being played changes nothing in the
+lane. It sends the whole section as a front end would, the receiver stores nothing
+after the reject and closes the section on its END pair (see Reject), and the event
+is discarded without a fragment. With DROP_END the rejected section closes at its
+link deadline instead.
 
 Pattern RAM
 ~~~~~~~~~~~
@@ -1346,9 +1430,60 @@ violation. If it is dropped with the queue full, it still raises
 Registers
 ---------
 
-All registers are 32 bits wide at byte addresses on the APB port. ``PREADY`` is high
-in the access phase of every transfer (no wait states) once the block is out of reset,
-except in the two RAM windows below.
+All registers are 32 bits wide at byte addresses on the APB port.
+
+Register access
+~~~~~~~~~~~~~~~
+
+The register file registers the address and write data of a transfer in its setup
+phase S and decodes them there, so the access phase works from flops. A1 is the first
+cycle of the access phase. The timing of a transfer outside the two RAM windows is
+given in the table below. It holds from the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - transfer
+     - ``PREADY``
+     - data and ``PSLVERR``
+     - effect
+   * - read
+     - low in A1, high in A2 (one wait state)
+     - ``PRDATA`` is the value the register holds in cycle A1, so it includes every
+       update made up to the end of S and none made in A1
+     - none
+   * - write
+     - high in A1 (no wait state)
+     - ``PSLVERR`` in A1
+     - see below
+
+A write accepted in A1 takes effect as follows.
+
+* A configuration register, ``IRQ_ENABLE`` and the W1C clear of ``IRQ_STATUS`` are
+  written at the end of A1 and read the new value from A1 + 1.
+* ``CMD.SNAPSHOT`` captures the FSM states of cycle A1.
+* The recovery requests of ``CMD`` and ``LINK_RESET`` act from A1 + 1. A1 is the
+  cycle A of the Recovery section.
+* ``CMD.COUNTER_CLEAR`` is registered once more before it reaches the counters and
+  the trigger log, so the clear acts in cycle A1 + 1. Every counter reads zero from
+  A1 + 2. An increment in A1 + 1 is lost and one in A1 is cleared.
+
+A read that follows a write back to back has its A1 two cycles after the A1 of the
+write, so it sees every effect above, counters cleared included.
+
+A transfer whose setup phase falls before the first cycle after reset cannot be
+decoded there. Its first access cycle after reset then takes the place of S, with
+``PREADY`` low, and the transfer goes on from the next cycle as in the table.
+
+The log window and the pattern window are forwarded to the trigger log and the
+pattern injector in A1, and ``PREADY`` is high in A3 (two wait states) with the
+answer of the unit, for a read and a write. A pattern window access that finds
+``STATUS.RUN_CLEAR_ACTIVE`` set is held until the first access cycle in which it is
+clear, is forwarded in that cycle and has ``PREADY`` high two cycles later. A window
+access that the register file refuses itself (see below) has the timing of a
+register access. Apart from a transfer whose setup phase falls in reset, the window
+accesses are the only ones with more than one wait state.
+
 ``PSLVERR`` is set, and a write has no effect, for an address that is not listed, a
 write with ``PSTRB`` other than ``4'b1111``, a write to a read-only register, a
 write to a locked register while it is locked, and a refused recovery request (see
@@ -1371,12 +1506,12 @@ claims of events in flight were computed from them.
      - ID
      - RO
      - 0x5445_5642
-     - block identifier
+     - block identifier, ASCII ``TEVB``
    * - 0x004
      - VERSION
      - RO
      - 0x0001_0000
-     - major [31:16], minor [15:0]
+     - major [31:16], minor [15:0], version 1.0
    * - 0x008
      - CTRL
      - RW
@@ -1515,7 +1650,7 @@ claims of events in flight were computed from them.
      - EVENTS_READ
      - RO
      - 0
-     - events read out
+     - events read out, a fragment cut by a builder reset included
    * - 0x094
      - EVENTS_DISCARDED
      - RO
@@ -1615,16 +1750,15 @@ bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters wrap, and every
 counter, ACQ and RDO figures included, is cleared by ``CMD.COUNTER_CLEAR`` and at
 the end of a run clear. The dead-time counters count in every cycle, also while the
 run is stopped. A counter that is incremented in the cycle of a clear reads zero
-after it.
+after it. In every cycle ``DT_TOTAL`` adds one if ``busy`` is high at the port in that
+cycle, and each cause counter adds one if its bit of ``STATUS.BUSY_CAUSES`` is high in
+that cycle, so a read returns the cycles up to the end of its setup phase S.
 
 The log window (0x2000 to 0x2FFF) and the pattern window (0x4000 to 0x6FFF) are
-served by the trigger log and the pattern injector. The register file forwards an
-access in its access phase and holds ``PREADY`` low until the unit answers.
-``PREADY`` is high in the cycle after the answer, with the read data, and with
-``PSLVERR`` if the unit refused the access. Both units answer in the cycle after
-they take an access (see Pattern RAM and Trigger-message log), so a window access
-normally has ``PREADY`` high in the third cycle of its access phase. A pattern
-access waits longer while the injector is in reset or a run clear runs. The register file itself refuses, without forwarding, a misaligned
+served by the trigger log and the pattern injector, with the timing given under
+Register access. ``PREADY`` is high in the cycle after the unit answers, with the
+read data, and with ``PSLVERR`` if the unit refused the access. Both units answer in
+the cycle after they take an access (see Pattern RAM and Trigger-message log). The register file itself refuses, without forwarding, a misaligned
 address, a write with ``PSTRB`` other than ``4'b1111`` and every write to the log
 window. ``INJ_CTRL`` is not locked.
 

@@ -36,24 +36,48 @@ L0/L1/L2 trigger sequence, and sends each L2-accepted event as one fragment on a
 The test command is
 
 ```
-make test
+make coverage
 ```
+
+It runs every test of `make test` with coverage on, and it fails when a test fails or
+the coverage target is missed. `make test` runs the same tests without coverage.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/tev.f`, Verible format check; waivers in `lint/` with reasons |
 | `make test` | every test of `dv/*/tests.list` through `dv/run.sh` (Verilator 5.052, assertions on, random initial state on fixed seeds) |
 | `make elab` | Yosys `read_slang` of the whole design; fails on a latch, combinational loop, undriven or multiply driven net |
-| `make mutants` | the 30 rows of `mut/mutants.tsv` (`make mutants-ci`: the units in `mut/ci_units.txt`) |
-| `make formal` | SymbiYosys proofs in `formal/` at small sizes (outside CI) |
+| `make mutants` | every row of `mut/mutants.tsv`, each on a copy of the repository against the tests of its unit (`make mutants-ci`: every fourth row) |
+| `make formal` | SymbiYosys proofs in `formal/` at small sizes |
 | `make model` | Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow-scripts synthesis of `tev_top` with `syn/config.mk` and the area figure (outside CI) |
 | `make sta` | pre-placement timing of the `make synth` netlist at the slow and fast corners with OpenROAD (`syn/sta.sh`, outside CI) |
-| `make coverage` | line coverage and cover points of the RTL over every test (outside CI) |
+| `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI) |
+| `make pnr` | OpenROAD-flow-scripts layout of `tev_top` with `syn/pnr.mk` to routing and the final reports, then `syn/pnr_report.sh` (outside CI, hours) |
+| `make coverage` | every test of `make test` with line coverage and the cover points of the RTL and the testbenches |
 
-`.ci/run` checks the tools it needs, installs missing Debian packages, and runs
-`make lint`, `make test`, `make elab` and `make mutants-ci`. It needs Verilator
-5.052, slang, Verible, Yosys and the IHP SG13G2 SRAM kit in `$PDK_ROOT`.
+`.ci/run` checks the tools of the machine image, installs the Debian packages it
+needs when they are missing (ccache among them), and runs `make lint`,
+`make coverage` (the test run), `make elab`, `make formal` and `make mutants-ci`. It
+prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
+Verible, Yosys, SymbiYosys with yices and bitwuzla, and the IHP SG13G2 SRAM kit in
+`$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
+120 minutes on a two-core machine. We measured the parts on the 8-core build machine
+while other jobs kept it at a load of 7 to 20, so the CPU times below are high:
+
+| target | CPU time | how it was measured |
+| --- | --- | --- |
+| `make lint` | 0.2 core-minutes | one run |
+| `make elab` | 0.2 core-minutes | one run |
+| `make test` | 27.7 core-minutes (19.6 for the builds, of which `tb_top` 6.6, and 8.0 for the runs, of which `top_target_dead_time` 6.0) | one run with `-j 3`, 21 minutes |
+| `make coverage` | 45.9 core-minutes | one run with `-j 2`, 42 minutes, 201 tests |
+| `make formal` | 11.9 core-minutes (the `retire` proof 7.2 of it) | one run, 14 minutes |
+| `make mutants` | 62 core-minutes for 137 rows | one run with `-j 3`, 45 minutes, on the RTL before the freeze |
+| `make mutants-ci` | about 32 core-minutes (estimate) | a quarter of the rows at 0.34 core-minutes each, and about 20 for building and running every named test once without a mutant |
+
+This adds up to about 90 core-minutes for CI, so CI runs every fourth row of the
+mutant table (35 of 140) and `make mutants` runs all of them. On two cores we expect
+CI to take about 50 minutes.
 
 ## Features
 
@@ -61,7 +85,7 @@ make test
   aligned bunch counter, idle skipping, resynchronisation on every HEADER, end
   markers, a per-link cap with truncation, a per-event link deadline, CRC-32,
   packing into 64-bit lines through a four-deep line FIFO, stray-word counting, and
-  one ordered close path per link.
+  one ordered close path per link with room for a close with data per slot.
 - Trigger sequence checker with the trigger inputs registered at the port, L1 and
   L2 windows and timeouts, thirteen violation codes with their actions, per-code
   counters, interrupt and halt mask.
@@ -90,53 +114,60 @@ make test
   counter, overflow interrupt, freeze on halt, and the first violation kept whole.
 - APB4 register file with configuration locked while events are in flight, status,
   counters, FSM snapshots, register windows into the log and pattern RAMs, and the
-  interrupt.
+  interrupt. Register reads take one wait state and leave a flop; the link and
+  violation counters live in a 256 x 16 macro.
+- Clock gates behind a register wrapper on the FIFO entries and wide registers of the
+  links and the builder, so that those flops need no hold multiplexer.
 
 ## Measured results
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.90 % | `make test` (`top_target_rdo_util`) |
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.98 % | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.49 % | `make test` (`top_target_dead_time`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.53 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.46 % | `make test` (`top_target_dead_time`) |
 | the same, two independent stages (for comparison) | none | 2.18 % | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 65.4 % (3.04 mm2 of cells, 4.65 mm2 of macros) | `make synth` |
-| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | -3.75 ns (APB read data only; every other path meets) | `make sta` |
-| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +3.70 ns | `make sta` |
-| RTL lines hit over every test | at least 90 % | 97.9 % (2,218 of 2,265) | `make coverage` |
-| cover points of the test plan hit | all | none exist yet | `make coverage` |
+| `busy` outside the model's window, every top-level test | never | never | `make test` |
+| standard-cell area against SRAM macro area | below 40 % | 45.3 % (2.116 mm2 of cells, 4.677 mm2 of macros, 21,298 flops) | `make synth` |
+| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +2.78 ns, 0 failing endpoints | `make sta` |
+| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +4.47 ns, 0 failing endpoints | `make sta` |
+| worst hold slack before placement, slow / fast corner | not negative after layout | -0.76 ns / -0.29 ns, 1,113 / 1,112 failing endpoints, all at SRAM inputs under an ideal clock | `make sta` |
+| RTL lines hit over every test (a line counts when every branch on it is hit) | at least 90 % | 97.9 % (2,296 of 2,346) | `make coverage` |
+| cover points of the test plan hit | all | 207 of 207 | `make coverage` |
+| mutants killed or shown equivalent | all, at most two waived | 140 rows: 134 killed, 4 argued equivalent, 2 waived (M011, M119) | `make mutants` |
 
-`make sta` times the synthesized netlist with OpenROAD after a net repair for slew,
-capacitance and fanout with wire-load estimates, without placement, and without
-recovery and removal checks, because reset nets are buffered only in placement.
+`doc/design.rst` gives the area per unit against its budget (Area budget) and the
+four synthesis settings that were compared (Synthesis settings). `make sta` times
+the synthesized netlist with OpenROAD after a net repair for slew, capacitance and
+fanout with wire-load estimates, without placement, and without recovery and removal
+checks, because reset nets are buffered only in placement.
 
 `make formal` proves at small sizes that the allocator never grants a page that is
 held and never loses one, with the free list in residue rings (k-induction), that
 commands leave in L1A order (PDR), that a stored and decided head is freed within a
 bound (PDR), and that available pages equal free pages less unused claims and never
-go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). `make model`
-runs the two Murphi models without errors; the page model includes run clear and the
-residue rings.
+go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). The depth of
+each bounded proof is in `doc/verification.rst`. `make model` runs the two Murphi
+models without errors; the page model includes run clear and the residue rings.
+
+## Release
+
+`VERSION` reads 1.0, the version this RTL is meant to be released as. Release 1.0 is
+not cut yet: it waits for `make pnr` to finish with no violation (see Known issues).
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Logic area is 65.4 % of the macro area against a target below 40 % (`make synth`). | Of the 3.04 mm2 of cells, 0.97 mm2 are `sg13g2_buf_1` that ABC's `buffer -c` step puts in (about one per flop input and one on many single-load nets; the flow removes them at floorplan, but the target counts them), and 0.98 mm2 are 19,925 flops. Without those buffers the figure would be 44.4 %. The close queues, read-data capture flops and expected-event multiplexers were reduced in the RTL, while the injector, the log and the snapshots added about 1,000 flops. The next candidates are the eight-bank write crossbar, the line FIFOs (3,072 bits that the architecture fixes at four lines per link) and the builder's descriptor copies. |
-| Worst setup slack before placement is -3.75 ns at the slow corner (`make sta`), on 37 paths from the registered APB address through the read multiplexer to `apb_rsp.prdata`. | PRDATA must carry the value of the access-phase cycle with no wait state, so the read multiplexer sits between the address flops and the port. Registering PRDATA in the setup phase would return the value of the cycle before; that needs a specification change and new register models. The fast corner meets with +3.70 ns, and every internal path meets at both corners. |
-| No cover points are compiled into simulation, so `make coverage` ends with MISS although 97.9 % of RTL lines are hit. | The cover properties exist only in the formal harnesses. The test plan's cover points are still to be written. Coverage is not yet part of CI. |
-| `make pnr` and the gate-level test from X in Icarus have not been run. | Planned for the release; the block is over 40,000 cells, so layout goes unit by unit. |
-| `DT_TOTAL` is checked against the count of busy-high cycles seen at the `busy` port, within four cycles, not against the model. | The model's `busy` is not cycle-exact where it follows the builder or a register write. |
-| `EVENTS_READ` after a builder reset is checked as a range. | The specification does not say whether an event cut by a builder reset counts as read. |
-| The top-level model does not time the end of a reset, a run clear or the free-list fill; tests tell it when they see the end at the ports. | Unit tests of the recovery controller and the builder check those times against their bounds. |
-| A pattern-window access held off by a run clear is not tested at the top level, and an L2 reject or a deadline that meets a playing injector lane is not modelled. | The APB master of the testbench gives up after 64 cycles; the model's word timing is not exact in those races. |
-| The snapshot fields of the three builder stages are checked at the top level only at idle and during the fill. | Their states while events are in flight are not predicted by the transaction-level model. |
-| With a two-word readout FIFO, `builder_rst_mid_stream` loses a fragment, so the FIFO stays at eight words (210 more flops). | The cause is not yet found. |
-| The bound of four queued closes with data per link is argued, not proved, against the descriptor store's worst service. | An assertion fires if it is ever exceeded. |
+| Logic area is 45.3 % of the macro area against a target below 40 % (`make synth`, hierarchical synthesis with the ABC area script). | The links are the cause: 95,300 um2 each with the injector lane, against a budget of 70,000. Clock gates and a cheaper bunch mapping brought a link to 74,500 um2 with four queued closes with data, but the close bound needs eight (`link_rx_close_burst` makes four overflow), and the eight entries take 21,300 um2 of each link. Everything else is at 0.973 mm2 against 0.95 mm2. The per-unit table and the next candidates are in `doc/design.rst` (Area budget). |
+| `make pnr` has not finished. Its first run, on the RTL before the area work, reached detailed routing when this revision was made; after global routing it showed a worst setup slack of -4.17 ns with 9,877 failing endpoints. | The long paths cross the 3.8 mm die, for example from the event queue of `tev_mec` through a link parser to its close-record FIFO; a register on the expected-event interface of each link is the likely fix. Routing the whole block takes hours. Hold repair in the layout removed the pre-placement hold violations above (none after clock-tree synthesis, two after global routing). |
+| `make gls`: the reset test from X in Icarus passes (every control output known after reset and after the fill), but `top_smoke` on the gate netlist in Verilator fails because `STATUS.FILL_DONE` never rises, and `top_reset_traffic` has not run to its end. | Icarus sees the fill finish on the same netlist. We suspect Verilator's handling of the latch inside the 446 `sg13g2_lgcp_1` clock-gate cells, but have not confirmed it. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so the top-level tests run in Verilator on a copy of the cell models without the delayed `$setuphold` nets. |
+| The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
+| The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| The 96 link counters of 16 bits stay in flops. | A 256 x 16 macro with read-modify-write would save about 12,000 um2 net and add an APB wait state. |
-| A CI run took 20 minutes on an 8-core machine (lint, 180 tests, elab, 33 mutants), against an aim of ten minutes. | The 2,000-event dead-time run alone takes about four minutes, and every mutant rebuilds its testbench. |
+| CI is estimated at about 90 core-minutes and 50 minutes on two cores, against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
+| The unit testbenches still repeat their pass/fail helpers, plusargs handling and watchdog (the clock and the APB master are shared). | Left for a later clean-up. |
 
 `dv/known_issues.list` is empty: every test in `make test` passes. A listed test
 that passes fails the run, so the list stays current.
