@@ -62,22 +62,21 @@ needs when they are missing (ccache among them), and runs `make lint`,
 prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
-120 minutes on a two-core machine. We measured the parts on the 8-core build machine
-while other jobs kept it at a load of 7 to 20, so the CPU times below are high:
+120 minutes on a two-core machine. `.ci/run` on a fresh clone of this revision, on
+the 8-core build machine with little other load, passed in 32 minutes wall and 88.6
+core-minutes of CPU time:
 
-| target | CPU time | how it was measured |
+| target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 0.2 core-minutes | one run |
-| `make elab` | 0.2 core-minutes | one run |
-| `make test` | 27.7 core-minutes (19.6 for the builds, of which `tb_top` 6.6, and 8.0 for the runs, of which `top_target_dead_time` 6.0) | one run with `-j 3`, 21 minutes |
-| `make coverage` | 45.9 core-minutes | one run with `-j 2`, 42 minutes, 201 tests |
-| `make formal` | 11.9 core-minutes (the `retire` proof 7.2 of it) | one run, 14 minutes |
-| `make mutants` | 62 core-minutes for 137 rows | one run with `-j 3`, 45 minutes, on the RTL before the freeze |
-| `make mutants-ci` | about 32 core-minutes (estimate) | a quarter of the rows at 0.34 core-minutes each, and about 20 for building and running every named test once without a mutant |
+| `make lint` | 12 s | 0.2 core-minutes |
+| `make coverage` | 16 minutes | 44.8 core-minutes (204 tests) |
+| `make elab` | 8 s | 0.1 core-minutes |
+| `make formal` | 7 minutes | 7.7 core-minutes (the `retire` proof 2.9 of it) |
+| `make mutants-ci` | 9 minutes | 35.9 core-minutes (35 rows, every named test also run once without a mutant) |
 
-This adds up to about 90 core-minutes for CI, so CI runs every fourth row of the
-mutant table (35 of 140) and `make mutants` runs all of them. On two cores we expect
-CI to take about 50 minutes.
+CI runs every fourth row of the mutant table (35 of 140) and `make mutants` runs all
+of them. On two cores we expect CI to take about 50 minutes. `make test` alone took
+27.7 core-minutes in one run on the loaded machine.
 
 ## Features
 
@@ -161,12 +160,12 @@ not cut yet: it waits for `make pnr` to finish with no violation (see Known issu
 | issue | reason |
 | --- | --- |
 | Logic area is 45.3 % of the macro area against a target below 40 % (`make synth`, hierarchical synthesis with the ABC area script). | The links are the cause: 95,300 um2 each with the injector lane, against a budget of 70,000. Clock gates and a cheaper bunch mapping brought a link to 74,500 um2 with four queued closes with data, but the close bound needs eight (`link_rx_close_burst` makes four overflow), and the eight entries take 21,300 um2 of each link. Everything else is at 0.973 mm2 against 0.95 mm2. The per-unit table and the next candidates are in `doc/design.rst` (Area budget). |
-| `make pnr` has not finished. Its first run, on the RTL before the area work, reached detailed routing when this revision was made; after global routing it showed a worst setup slack of -4.17 ns with 9,877 failing endpoints. | The long paths cross the 3.8 mm die, for example from the event queue of `tev_mec` through a link parser to its close-record FIFO; a register on the expected-event interface of each link is the likely fix. Routing the whole block takes hours. Hold repair in the layout removed the pre-placement hold violations above (none after clock-tree synthesis, two after global routing). |
+| `make pnr` has not finished. Its one run, on the RTL before the area work (173,600 cells, die 3.78 x 3.78 mm, 52 % utilization), got through floorplan, macro placement, power grid, placement, clock tree and global routing, and stopped 10 % into the first pass of detailed routing without an error in its log. After global routing it showed a worst setup slack of -4.17 ns with 9,877 failing endpoints and two failing hold endpoints, with no routing overflow. | The long paths cross the 3.8 mm die, for example from the event queue of `tev_mec` through a link parser to its close-record FIFO; a register on the expected-event interface of each link is the likely fix. Routing the whole block takes hours. Hold repair in the layout removed the pre-placement hold violations above (none after clock-tree synthesis, two after global routing). |
 | `make gls`: the reset test from X in Icarus passes (every control output known after reset and after the fill), but `top_smoke` on the gate netlist in Verilator fails because `STATUS.FILL_DONE` never rises, and `top_reset_traffic` has not run to its end. | Icarus sees the fill finish on the same netlist. We suspect Verilator's handling of the latch inside the 446 `sg13g2_lgcp_1` clock-gate cells, but have not confirmed it. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so the top-level tests run in Verilator on a copy of the cell models without the delayed `$setuphold` nets. |
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI is estimated at about 90 core-minutes and 50 minutes on two cores, against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
+| CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. The dead-time run also starts last in `dv/run.sh`, which leaves cores idle at the end of a run on many cores. |
 | The unit testbenches still repeat their pass/fail helpers, plusargs handling and watchdog (the clock and the APB master are shared). | Left for a later clean-up. |
 
 `dv/known_issues.list` is empty: every test in `make test` passes. A listed test
