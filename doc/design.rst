@@ -39,6 +39,12 @@ Units
      - output FIFO, trailer, fragment CRC, pause, abort trailer
    * - ``tev_regs``
      - APB4 registers and counters (``tev_counters``)
+   * - ``tev_trig_log``
+     - trigger-message log ring, write queue, drop counter, first violation
+   * - ``tev_recovery``
+     - link reset, builder reset, run clear and halt clear, one at a time
+   * - ``tev_pattern_inj``
+     - one pattern injector lane per link (``tev_pattern_lane``) with its pattern RAM
 
 Shared pieces are ``tev_pkg`` (the configuration struct ``tev_cfg_t`` and every
 interface struct), ``tev_ram_sp``, ``tev_ram_1r1w``, ``tev_fifo``, ``tev_rr_arb``,
@@ -145,7 +151,7 @@ the RTL before the area work.
      - 972,700
      -
    * - whole block
-     - 1,870,000
+     - 1,790,000 (40 % of the macros is 1,870,000)
      - 2,360,000
      - 2,116,500
      - 21,298
@@ -311,13 +317,13 @@ section with NO_END). Under the same service a waiting close is taken about once
 eight cycles (four links and an L0 write every second cycle), so closes with data
 pile up as fast as records do. The store gives no rate per link that would bound
 them lower, so the data FIFO also has ``NumSlots`` entries. With four entries it
-overflowed in the unit test ``close_burst`` (one-word sections every four cycles
-against a store that takes a close after eight cycles of waiting).
+overflowed in the unit test ``link_rx_close_burst`` (one-word sections every four
+cycles against a store that takes a close after eight cycles of waiting).
 
 Assertions in ``tev_link_store`` check that no record and no close with data is
 pushed into a full FIFO, and that data entries never outnumber records. They are on
-in every test, among them ``close_burst``, ``empty_burst``, ``back_to_back``,
-``top_r10_empty_sections`` and ``top_r10_dead_links``.
+in every test, among them ``link_rx_close_burst``, ``link_rx_empty_burst``,
+``link_rx_back_to_back``, ``top_r10_empty_sections`` and ``top_r10_dead_links``.
 
 The two END words are added to the CRC after the close, in two cycles through the
 same 16-bit step as the payload, while the next section is still in its header. This
@@ -544,14 +550,14 @@ three consumers in different orders (header words, line fetch and section ends, 
 words), and a 64 x 64 macro is 50,500 um2 against about 36,000 um2 for the 732
 flops. The read-data FIFO would need two 64 x 32 two-port macros of 52,600 um2 each
 for 25,000 um2 of flops. Its depth is set by the credits that keep the stream busy:
-with six lines the unit utilization test falls from 99.5% to 83%. A re-read of the
+with six lines ``builder_utilization`` falls from 99.5% to 83%. A re-read of the
 stored CRCs from the descriptor store for the CRC words would save 384 flops but
 stall the twelve CRC words on four reads of at least three cycles each.
 
 The readout FIFO holds two words, the fewest that pass a word a cycle, because
 ``tev_fifo`` does not take a word while full. With two words ``top_target_rdo_util``
 gives the figure listed in the README. One word halves the rate. The read-data FIFO
-keeps eight lines: with seven the unit utilization test falls to 96.8%. Both FIFOs
+keeps eight lines: with seven ``builder_utilization`` falls to 96.8%. Both FIFOs
 also run at their smallest legal depths (one word, and one burst of lines) in the
 ``builder_min_*`` tests, with builder resets, ``rst_n`` in mid-stream, backpressure,
 pause and run clear.

@@ -2,9 +2,9 @@ Design review
 =============
 
 The plan was reviewed before any RTL was written, by reviewers who had only the
-requirements and the plan. A second review of the plan and the protocol models
-added more cases. Every row below was fixed in the plan or the design, and each has
-a test or a run that fails without the fix. Tests are named as in ``dv/*/tests.list``.
+requirements and the plan. The protocol models and the cases worked through them
+added more rows. Every row below was fixed in the plan or the design, and each names
+the test or run that covers it. Tests are named as in ``dv/*/tests.list``.
 
 First review
 ------------
@@ -25,8 +25,9 @@ First review
      - data corruption
      - The free list is a FIFO of page numbers in its own one-read one-write macro,
        empty by count.
-     - ``model/pages.m`` (one owner per page); ``mem_drain_refill`` (free pages
-       drained to zero and refilled, ownership bitmap); ``top_r1_page_drain``
+     - ``model/pages.m`` (one owner per page); ``make formal`` (``page_alloc``, no
+       page granted twice or lost); ``mem_drain_refill`` (free pages drained to zero
+       and refilled, ownership bitmap); ``top_r1_page_drain``
    * - R2
      - Every section opened a fresh page and pops were serial. Back-to-back short
        sections on twelve links asked for more than one page a cycle, and the line
@@ -56,7 +57,7 @@ First review
        claimed, so available pages were overstated and a link later found no page.
      - reserve negative, data corruption
      - Caps, orbit length, windows and timeouts are locked while the run is enabled
-       or not idle (see case 3 below). The link mask is captured at L0.
+       or not idle (see S3 below). The link mask is captured at L0.
      - ``regs_locked``
    * - R6
      - A per-link timer that started only when the link reached the event let a dead
@@ -72,16 +73,19 @@ First review
        the last grant plus the bank wait exceeded what the line FIFO covers.
      - data loss
      - Two spare pages per link, not counted as free.
-     - ``mem_r7``; ``link_rx_page_cross``; ``top_r7_page_cross``
+     - ``mem_r7``; ``link_rx_page_cross``; ``top_r7_page_cross``;
+       ``top_target_dead_time`` (line FIFO overflow assertion on)
    * - R8
      - Busy was allowed up to four cycles after the L0. A legal L0 on the next bunch
        took the last slot or claim before busy was seen, and the L0 the reserve was
        kept for was refused.
      - lost event, reserve broken
-     - L0 acceptance and busy come from next-state counts, and busy is high in the
-       cycle after the crossing L0.
+     - L0 acceptance and busy come from next-state counts. With the trigger port
+       registered (R12), busy is high from the second cycle after the crossing L0 is
+       presented, which is the next bunch crossing.
      - ``ctrl_busy_slot``; ``ctrl_busy_page``; ``ctrl_same_cycle``; assertions in
-       ``tev_busy``
+       ``tev_busy``; ``make formal`` (``busy`` and ``ctrl`` ``reserve``, reserve
+       never negative); ``top_corner_reserve_exact``
    * - R9
      - Every L0 absorbed by the reserve was reported as "L0 while busy", so with that
        code in the halt mask an ordinary busy episode stopped the run.
@@ -90,8 +94,8 @@ First review
        longer than that is reported.
      - ``ctrl_reaction``
 
-Second review and protocol models
----------------------------------
+Protocol models
+---------------
 
 .. list-table::
    :header-rows: 1
@@ -156,8 +160,8 @@ Second review and protocol models
      - The claim is charged when the allocator grants the link a new spare.
      - ``model/pages.m``; ``ctrl_busy_page``; ``top_corner_reserve_exact``
 
-Review of the changes after the first landing
----------------------------------------------
+Review of the changes after the first synthesis
+-----------------------------------------------
 
 The changes after the first full synthesis (busy two cycles after the port, the
 residue-spread free list, close records without a deep queue) and the units still to

@@ -220,7 +220,7 @@ once as a stray word (``LINK_ERR[n][6]``). These are:
 
 * a stray header (its HEADER word counts once) and the words after it up to its END
   pair or the next HEADER;
-* a HEADER whose header words are interrupted (see below);
+* a HEADER whose header words are interrupted (see Header check);
 * words between sections, and words after a deadline has closed the section, up to
   the next HEADER;
 * every word during a link reset, and after it up to the next HEADER.
@@ -292,7 +292,7 @@ with data waits for the last line and chain write of its section, and every clos
 waits for the descriptor store, while the link goes on taking words. A link holds a
 close without data for each of the eight slots, so twelve links closing empty
 sections or events outside their masks back to back never lose a close and never
-stall. At most four closes with data of one link wait at once. The design notes give
+stall. Up to eight closes with data of one link can wait at once. The design notes give
 the bound, and an assertion checks that no close is dropped.
 
 Section CRC and flags
@@ -1630,7 +1630,8 @@ claims of events in flight were computed from them.
      - ACQ_LAST
      - RO
      - 0
-     - cycles from L1A to the last section close, of the event last handed to the builder
+     - [15:0] cycles from L1A to the last section close, of the event last handed to the
+       builder, stopping at 0xFFFF
    * - 0x084
      - ACQ_MAX
      - RO
@@ -1640,7 +1641,8 @@ claims of events in flight were computed from them.
      - RDO_LAST
      - RO
      - 0
-     - cycles from builder command to acknowledge of the last readout
+     - [15:0] cycles from builder command to acknowledge of the last readout, stopping at
+       0xFFFF
    * - 0x08C
      - RDO_MAX
      - RO

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at two levels. Each hard unit has its own self-checking
+The block is tested at two levels. Each hard unit has its own self-checking
 testbench with a model inside it, and the top level has a transaction-level reference
 model written from the interface specification alone. Every test runs in Verilator
 with assertions on, from a random initial state on a fixed seed, under a cycle
@@ -42,6 +42,17 @@ Test areas
    * - ``dv/regs``
      - ``tev_regs``
      - the register table of the specification typed into the testbench
+   * - ``dv/recovery``
+     - ``tev_recovery`` with ``tev_regs`` and both reset synchronizers
+     - a cycle model of the recovery requests, models of the core units' reset
+       outputs and a pattern window responder
+   * - ``dv/inject``
+     - ``tev_pattern_inj``; one ``tev_pattern_lane`` in front of ``tev_link_rx``
+     - a model of the played words from the pattern RAM, and the fault table of the
+       specification at the receiver
+   * - ``dv/log``
+     - ``tev_trig_log``
+     - a model of the write, queue and drop rules of the specification
    * - ``dv/top``
      - ``tev_top``
      - the reference model ``tev_ref_model`` and a scoreboard
@@ -194,6 +205,17 @@ model's bounds in every cycle and ends with every counter against it.
        specification, and the pattern RAM kept through the run clear
    * - ``top_inject_reject_deadline``
      - played sections met by an L2 reject and by their link deadline
+   * - ``top_cov_close_bound``
+     - every link closing at once, eight events back to back, with closes with and
+       without data interleaved, one-word sections closed by the next HEADER every
+       four cycles, a round of twelve dead links, while the builder reads
+       descriptors for readouts and discard walks
+   * - ``top_cov_link_events``
+     - every link event on every link, truncation at the 2 KiB and 4 KiB caps, chains
+       of 1 to 16 pages
+   * - ``top_cov_recovery_edges``
+     - link reset, builder reset and run clear in idle, and each request in the cycle
+       D in which another one is done (refused) and in D + 1 (taken)
 
 The timing and the points settled in the specification are tested as follows:
 
@@ -213,20 +235,15 @@ The timing and the points settled in the specification are tested as follows:
   ``top_builder_reset_daq_stuck``, ``top_r4_builder_reset``;
 * the builder snapshot fields with a fragment held: ``top_snapshot``;
 * an access whose setup phase falls in reset: ``top_reset_first_access``.
-   * - ``top_cov_close_bound``
-     - every link closing at once, eight events back to back, with closes with and
-       without data interleaved, one-word sections closed by the next HEADER every
-       four cycles, a round of twelve dead links, while the builder reads
-       descriptors for readouts and discard walks
-   * - ``top_cov_link_events``
-     - every link event on every link, truncation at the 2 KiB and 4 KiB caps, chains
-       of 1 to 16 pages
-   * - ``top_cov_recovery_edges``
-     - link reset, builder reset and run clear in idle, and each request in the cycle
-       D in which another one is done (refused) and in D + 1 (taken)
 
 What was run
 ------------
+
+The last complete run is that of ``.ci/run`` on a fresh clone of the present RTL
+(see the README for its times). ``make coverage`` ran every test of
+``dv/*/tests.list`` (204, of which 58 top-level) and all of them passed, with the
+busy check on in every top-level test. The runs below came before it and are kept
+for the failures they found.
 
 The whole top-level suite was run with ``dv/run.sh -k '^top_' -j 2`` (58 tests),
 with the busy check failing on any cycle outside the bounds. 51 passed and seven
@@ -289,7 +306,9 @@ covers the trigger messages and the slot lifecycle at two slots and two links, a
 table and the builder at eight pages and two links. Each file lists what it leaves
 out and what its writer had to decide. The page model found that charging a claim
 when a section starts to fill a page lets the reserve go negative, and the
-specification charges it at the refill grant.
+specification charges it at the refill grant. On the present files both models
+report no error: ``model/pages.m`` explores 472,438 states in 95 s on two threads
+(rumur ``--threads 2``), and ``model/slots.m`` 3,172 states in under a second.
 
 Formal proofs
 -------------
@@ -541,8 +560,8 @@ simulation:
 The ``default`` items of the state cases in ``tev_link_parse`` and ``tev_mec`` are
 not excluded, because they run before reset from the random initial state.
 
-Results of the last full run, on the RTL of the last landing with 183 tests, every
-one of them passing (``BUILD_DIR=... dv/coverage.sh -j 2``):
+Results of an earlier full run, on an earlier revision of the RTL with 183 tests,
+every one of them passing (``BUILD_DIR=... dv/coverage.sh -j 2``):
 
 .. list-table::
    :header-rows: 1
@@ -682,5 +701,8 @@ That full run hit 206 of the 207 points. The missing one was truncation at the
 2 KiB cap, and ``top_cov_link_events`` was then given a section beyond the default
 cap on link 0. The three ``top_cov_*`` tests in their final form then passed with
 coverage on (``dv/run.sh -k '^top_cov_'``), and their data merged with that of the
-full run hits all 207. A full run with every test in one piece has not yet been
-made, so ``make coverage`` has not yet reported PASS.
+full run hits all 207. The CI run on a fresh clone of the present RTL then ran
+``make coverage`` in one piece: all 204 tests passed, 207 of 207 cover points and
+98.2 % of RTL lines (2,306 of 2,348) were hit, and it reported PASS. Its per-file
+figures differ from the table above (``tev_link_parse`` 256 of 285 lines,
+``tev_link_store`` 96 of 96).

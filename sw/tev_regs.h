@@ -140,12 +140,15 @@
 #define TEV_REG_DT_CAUSE(cause)     (0x064u + 4u * (unsigned)(cause))
 #define TEV_REG_RUN_CYCLES          0x078u
 #define TEV_REG_L0_WHILE_BUSY       0x07Cu
+#define TEV_REG_EVENTS_READ         0x090u
+#define TEV_REG_EVENTS_DISCARDED    0x094u
+
+/* Event times in cycles, 16 bits, stopping at 0xFFFF */
 #define TEV_REG_ACQ_LAST            0x080u
 #define TEV_REG_ACQ_MAX             0x084u
 #define TEV_REG_RDO_LAST            0x088u
 #define TEV_REG_RDO_MAX             0x08Cu
-#define TEV_REG_EVENTS_READ         0x090u
-#define TEV_REG_EVENTS_DISCARDED    0x094u
+#define TEV_EVENT_TIME_MASK         0x0000FFFFu
 
 /* FSM SNAPSHOT */
 /* SNAPSHOT(k) holds snapshot bits 32k+31 to 32k */
@@ -251,6 +254,22 @@
 #define TEV_LOG_STATUS_WRAP_COUNT_MASK  0x00FFFF00u
 #define TEV_LOG_STATUS_OVERFLOW     0x01000000u
 #define TEV_LOG_STATUS_FROZEN       0x02000000u
+
+/* Log row fields, bit positions in the 64-bit row (HI word holds bits 63:32) */
+#define TEV_LOG_ROW_CODE_LSB        0u
+#define TEV_LOG_ROW_CODE_WIDTH      4u
+#define TEV_LOG_ROW_KIND_LSB        4u
+#define TEV_LOG_ROW_KIND_WIDTH      3u
+#define TEV_LOG_ROW_EVT_LSB         7u
+#define TEV_LOG_ROW_EVT_WIDTH       24u
+#define TEV_LOG_ROW_BC_LSB          31u
+#define TEV_LOG_ROW_BC_WIDTH        12u
+#define TEV_LOG_ROW_STAMP_LSB       43u
+#define TEV_LOG_ROW_STAMP_WIDTH     21u
+#define TEV_LOG_ROW(lo, hi)         (((uint64_t)(hi) << 32) | (uint32_t)(lo))
+#define TEV_LOG_ROW_FIELD(row, field) \
+    ((uint32_t)(((row) >> TEV_LOG_ROW_##field##_LSB) & \
+                ((1ull << TEV_LOG_ROW_##field##_WIDTH) - 1u)))
 
 /* First violation */
 #define TEV_REG_FV_INFO             0x2810u
