@@ -84,6 +84,7 @@ elab:
 	done
 
 # MURPHI MODELS
+MODEL_THREADS ?= 2
 model:
 	@mkdir -p $(BUILD)/model
 	@command -v rumur >/dev/null || { echo "model: rumur is not installed (Debian package rumur)"; exit 1; }
@@ -91,9 +92,10 @@ model:
 	for model in $$models; do \
 	  name=$$(basename $$model .m); \
 	  echo "rumur $$model"; \
-	  rumur --scalarset-schedules off --output $(BUILD)/model/$$name.c $$model; \
-	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread; \
-	  timeout 300 $(BUILD)/model/$$name; \
+	  rumur --scalarset-schedules off --threads $(MODEL_THREADS) \
+	    --output $(BUILD)/model/$$name.c $$model || exit 1; \
+	  cc -std=gnu11 -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$name || { echo "model: $$name failed or ran past five minutes"; exit 1; }; \
 	done
 
 # FORMAL
