@@ -8,6 +8,12 @@ with assertions on, from a random initial state on a fixed seed, under a cycle
 watchdog. ``make test`` runs all of them through ``dv/run.sh``, which prints one line
 per test and closes with ``N passed, N failed``.
 
+``dv/run.sh`` starts the longest tests first, so that no core is left idle behind
+one long run at the end: ``top_target_dead_time`` and ``top_target_page_eff``, then
+every test without a time recorded in ``$BUILD_DIR/sim/durations``, then the others
+by the time they took in their last run. ``dv/run.sh -n`` lists that order without
+building or running anything. The report keeps the order of the test lists.
+
 Test areas
 ----------
 
@@ -61,6 +67,16 @@ The unit models of ``dv/link_rx``, ``dv/mem``, ``dv/ctrl``, ``dv/builder`` and
 ``dv/regs`` were written by the designers of those units, from the specification.
 They are therefore not independent of the RTL, and the top-level model is the
 independent check.
+
+The unit testbenches share their plumbing from ``dv/common``: the clock
+(``tev_tb_clock``), the APB master (``tev_tb_apb``), the report package
+``tev_tb_report_pkg`` and the watchdog ``tev_tb_watchdog``. The package reads
+``+TEST``, ``+TEST_NAME`` and ``+SEED``, seeds ``$urandom``, counts failures and
+prints the last line, ``PASS <name>`` or ``FAIL <name>: <first reason>``. A failing
+test also ends with a non-zero exit status. A bench calls ``fail`` to stop at the
+first failure, or ``error`` to count it and carry on to its end-of-test checks. The
+watchdog fails the test after a cycle limit chosen per bench, which
+``+WATCHDOG=<cycles>`` overrides. The models and the checks stay in each bench.
 
 Top-level reference model
 -------------------------
@@ -313,47 +329,64 @@ report no error: ``model/pages.m`` explores 472,438 states in 95 s on two thread
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs in ``formal/`` at small sizes: two
-links and two slots for the control path, two links and eight pages in two
-residues for the page allocator. Each harness drives its unit from free inputs that
-follow the rules of the neighbouring units. The properties it proves are written
-again as concurrent assertions in ``formal/tev_ctrl_sva.sv`` (control path and busy
-unit) and ``formal/tev_page_alloc_sva.sv``, which are bound into ``tev_ctrl`` and
-``tev_page_alloc`` in the control and memory unit tests. Only the inductive lemmas,
-which tie a harness's shadow state to the unit's internal state, are left out of
-them. Every task must pass. An undecided or timed-out task fails the target.
+``make formal`` runs four SymbiYosys proofs in ``formal/`` at the small
+configuration of ``formal/fv_pkg.sv``: two links, two slots and eight pages in two
+residues. Each harness drives its unit from free inputs that follow the rules of the
+neighbouring units. The harnesses share the models of ``formal/fv_env.sv``: a run
+that starts in reset, the registers, and the page allocator as the control path sees
+it.
+
+Every proved property is written once, in one of three checkers, and the same text
+runs in simulation:
+
+* ``formal/tev_page_alloc_sva.sv`` (page ownership, grants, chain pointers, residue
+  rotation) is bound into ``tev_page_alloc`` by ``dv/mem/mem.f`` and runs in every
+  ``tb_mem`` test.
+* ``formal/tev_ctrl_sva.sv`` (command order, slot ownership, retire time) and
+  ``formal/tev_busy_sva.sv`` (page reserve and run idle) are bound into ``tev_ctrl``
+  and ``tev_busy`` by ``dv/ctrl/ctrl.f`` and run in every ``tb_ctrl`` test.
+
+Each assertion is a single clocked expression under ``disable iff (!rst_n)``,
+because the Yosys frontend takes no implications or sequences. A harness
+instantiates the checker itself on the unit's ports and on the internal signals that
+a wrapper brings out. Yosys reads the unit with its own assertions ignored, and it
+defines ``SYNTHESIS``, which leaves out the bind. The harnesses add only the
+contracts of the neighbouring units and the inductive lemmas, which tie the
+checker's shadow state to the unit's internal state. The three control-path proofs
+share one harness and keep their own group of assertions, chosen by label with
+``chformal`` in the ``.sby`` file.
 
 .. list-table::
    :header-rows: 1
 
    * - proof and task
-     - checks
+     - assertions proved
      - engine
      - depth
    * - ``page_alloc`` ``prove``
-     - no page granted twice, lost or freed twice, chain pointers kept
+     - all of ``tev_page_alloc_sva``
      - k-induction (smtbmc, bitwuzla)
      - unbounded (induction length 2)
    * - ``page_alloc`` ``bmc``
-     - the same properties
+     - the same
      - smtbmc, bitwuzla
      - bounded, 20 cycles
    * - ``ctrl`` ``order``
-     - commands in L1A order and once per occupancy, slot ownership, link order
+     - ``tev_ctrl_sva`` less the ``retire`` group
      - abc pdr
      - unbounded
    * - ``ctrl`` ``reserve``
-     - available pages equal free pages less unused claims, never negative
+     - all of ``tev_busy_sva``, on ``tev_busy`` inside ``tev_ctrl``
      - abc bmc3
      - bounded, 10 cycles
    * - ``busy`` ``prove``
-     - exact page accounting of the busy unit, reserve never negative
+     - all of ``tev_busy_sva``, on ``tev_busy`` alone
      - k-induction (smtbmc, bitwuzla)
      - unbounded (induction length 2)
    * - ``retire`` ``prove``
-     - a decided and closed event at the queue head is commanded at once, and its
-       slot is free within 8 cycles when the builder takes the command and
-       acknowledges it within 4 cycles each
+     - the ``retire`` group of ``tev_ctrl_sva``: a decided and closed event at the
+       queue head is commanded at once, and its slot is free within 8 cycles when
+       the builder takes the command and acknowledges it within 4 cycles each
      - abc pdr
      - unbounded
    * - ``cover`` tasks
@@ -361,9 +394,47 @@ them. Every task must pass. An undecided or timed-out task fails the target.
      - smtbmc, yices
      - 24 (``page_alloc``, ``ctrl``), 16 (``busy``), 30 (``retire``)
 
-``make formal`` took 428 s of user and 3 s of system CPU time (7.2 core-minutes) on
-the build machine. The process times that sby reports per task are listed below.
-The ``retire`` and ``page_alloc`` proofs take most of it. The ``page_alloc``
+The checker counts an event as late when the builder was slower than 4 cycles, and
+the retire bound holds only for events that are not late. The ``retire`` harness
+proves as a lemma that its builder, which takes each command and acknowledges it
+within 4 cycles, is never late, so the bound holds for every event there. The
+``busy`` proof assumes of the trigger checker that an L0 comes only with the pages
+and an L1 drop only for a slot still waiting for its L1, which the ``order`` proof
+shows as ``slot_l0_pages`` and ``slot_drop_waiting``. We kept the ``reserve`` task
+bounded. PDR had not finished after 465 s of CPU time, and a bmc3 run aimed at 20
+cycles spent 17 s on the eleventh cycle, five times as long as on the ten before
+it. We stopped both.
+
+Every task must pass. An undecided or timed-out task fails the target. To see that
+each proof can fail, we removed one premise at a time in a copy of ``formal/`` and
+reran the task. Each run failed, naming the assertion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - premise removed
+     - task
+     - failed assertion
+   * - the builder frees only pages it holds
+     - ``page_alloc`` ``bmc``
+     - ``free_held_page``, ``list_write_once`` (cycle 12)
+   * - an L0 comes only with the pages
+     - ``busy``, as a 12-cycle bmc
+     - ``reserve_positive`` (cycle 5)
+   * - a link advances only over an expected event
+     - ``ctrl`` ``order``
+     - ``link_order`` (cycle 3)
+   * - a link uses no more spares than its claim
+     - ``ctrl`` ``reserve``
+     - ``reserve_exact``, ``reserve_positive`` (cycle 8)
+   * - the builder takes a command within 4 cycles
+     - ``retire`` ``prove``
+     - the harness lemma on the builder's command wait (cycle 12)
+
+``make formal`` took 472 s of user and 4 s of system CPU time (7.9 core-minutes) on
+the build machine, while other jobs held its load average near 10 on 8 cores. The
+process times that sby reports per task are listed below. They vary with the load:
+the ``retire`` task took 99 s in a second run. The ``page_alloc``
 ``bmc`` task repeats, to a depth of 20, properties that the ``prove`` task proves
 for every depth.
 
@@ -374,16 +445,16 @@ for every depth.
      - prove or bmc tasks (s)
      - cover task (s)
    * - ``page_alloc``
-     - 19 (prove), 112 (bmc)
+     - 19 (prove), 118 (bmc)
      - 8
    * - ``ctrl``
-     - 100 (order), 13 (reserve)
-     - 9
-   * - ``busy``
+     - 146 (order), 10 (reserve)
      - 7
+   * - ``busy``
+     - 5
      - 2
    * - ``retire``
-     - 209
+     - 204
      - 8
 
 Mutants

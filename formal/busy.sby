@@ -14,7 +14,7 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_busy.sv fv_pkg.sv fv_busy_wrap.sv --top fv_busy_wrap
-read_slang tev_pkg.sv fv_pkg.sv fv_busy.sv --top fv_busy
+read_slang tev_pkg.sv fv_pkg.sv fv_env.sv tev_busy_sva.sv fv_busy.sv --top fv_busy
 hierarchy -top fv_busy
 proc
 flatten
@@ -28,4 +28,6 @@ rtl/tev_pkg.sv
 rtl/tev_busy.sv
 formal/fv_pkg.sv
 formal/fv_busy_wrap.sv
+formal/fv_env.sv
+formal/tev_busy_sva.sv
 formal/fv_busy.sv

@@ -17,12 +17,13 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
-order: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G CheckReserve=0
-reserve: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G CheckOrder=0
-cover: read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl
+read_slang tev_pkg.sv fv_pkg.sv fv_env.sv tev_ctrl_sva.sv tev_busy_sva.sv fv_ctrl.sv --top fv_ctrl
 hierarchy -top fv_ctrl
 proc
 flatten
+~reserve: chformal -assert -remove fv_ctrl/*retire*
+order: chformal -assert -remove fv_ctrl/u_busy_check.*
+reserve: chformal -assert -remove fv_ctrl/u_ctrl_check.*
 setundef -anyseq
 prep -top fv_ctrl
 memory_map
@@ -36,4 +37,7 @@ rtl/tev_busy.sv
 rtl/tev_ctrl.sv
 formal/fv_pkg.sv
 formal/fv_ctrl_wrap.sv
+formal/fv_env.sv
+formal/tev_ctrl_sva.sv
+formal/tev_busy_sva.sv
 formal/fv_ctrl.sv

@@ -3,35 +3,35 @@ module fv_busy_wrap
   import tev_pkg::*;
   import fv_pkg::*;
 #(
-    localparam tev_cfg_t Cfg = FvCfgCtrl,
+    localparam tev_cfg_t Cfg = FvCfg,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumSlots = Cfg.NumSlots,
     localparam int unsigned EventClaimWidth = $clog2(MaxLinks * PagesPerSecMax + 1)
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                bc_strobe,
-    input  tev_ctl_t                                            ctl,
-    input  logic                                                fill_done,
-    input  logic                                                recovery_active,
-    input  logic                                                halt_next,
-    input  logic                                                l0_take,
-    input  slot_t                                               l0_slot,
-    input  logic        [    NumSlots-1:0]                      l1_drop,
-    input  logic        [    NumSlots-1:0]                      slot_usable,
-    input  logic                                                all_free,
-    input  logic        [    NumLinks-1:0]                      sec_done_valid,
-    input  sec_done_t   [    NumLinks-1:0]                      sec_done,
-    input  page_count_t                                         free_count,
-    input  logic                                                page_pop,
-    output logic                                                pages_ok,
-    output logic        [PageCountWidth:0]                      avail_pages,
-    output logic                                                run_idle,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   bc_strobe,
+    input  tev_ctl_t                                               ctl,
+    input  logic                                                   fill_done,
+    input  logic                                                   recovery_active,
+    input  logic                                                   halt_next,
+    input  logic                                                   l0_take,
+    input  slot_t                                                  l0_slot,
+    input  logic        [       NumSlots-1:0]                      l1_drop,
+    input  logic        [       NumSlots-1:0]                      slot_usable,
+    input  logic                                                   all_free,
+    input  logic        [       NumLinks-1:0]                      sec_done_valid,
+    input  sec_done_t   [       NumLinks-1:0]                      sec_done,
+    input  page_count_t                                            free_count,
+    input  logic                                                   page_pop,
+    output logic                                                   pages_ok,
+    output logic        [   PageCountWidth:0]                      avail_pages,
+    output logic                                                   run_idle,
     // internal state for the inductive invariants of the proof
-    output logic        [  PageCountWidth:0]                    open_claims,
-    output logic        [ EventClaimWidth-1:0]                  claim,
-    output logic        [        NumSlots-1:0]                  drop_q,
-    output logic        [    NumSlots-1:0][EventClaimWidth-1:0] slot_claim
+    output logic        [   PageCountWidth:0]                      open_claims,
+    output logic        [EventClaimWidth-1:0]                      claim,
+    output logic        [       NumSlots-1:0]                      drop_q,
+    output logic        [       NumSlots-1:0][EventClaimWidth-1:0] slot_claim
 );
 
   // The unit's own concurrent assertions use implications that the Yosys frontend
@@ -45,33 +45,15 @@ module fv_busy_wrap
   end
 
   // The outputs that no property reads are left open.
-  `pragma diagnostic ignore="-Wempty-output-connection"
   tev_busy #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .bc_strobe       (bc_strobe),
-      .ctl             (ctl),
-      .fill_done       (fill_done),
-      .recovery_active (recovery_active),
-      .halt_next       (halt_next),
-      .l0_take         (l0_take),
-      .l0_slot         (l0_slot),
-      .l1_drop         (l1_drop),
-      .slot_usable     (slot_usable),
-      .all_free        (all_free),
-      .sec_done_valid  (sec_done_valid),
-      .sec_done        (sec_done_array),
-      .free_count      (free_count),
-      .page_pop        (page_pop),
-      .pages_ok        (pages_ok),
-      .busy_late       (),
-      .busy            (),
-      .busy_causes     (),
-      .free_slots      (),
-      .avail_pages     (avail_pages),
-      .run_idle        (run_idle)
+      .sec_done   (sec_done_array),
+      .busy_late  (),
+      .busy       (),
+      .busy_causes(),
+      .free_slots (),
+      .*
   );
 
   // INTERNAL STATE

@@ -1,4 +1,4 @@
-// Formal harness of the control path: command order, slot ownership, page reserve and retire time.
+// Formal harness of the control path: its neighbours, the checkers and the lemmas of the retire proof.
 module fv_ctrl
   import tev_pkg::*;
   import fv_pkg::*;
@@ -7,10 +7,7 @@ module fv_ctrl
     // takes a command and acknowledges it within this many cycles each, and the
     // retire bound is checked.
     parameter int unsigned BuilderBound = 0,
-    // property groups, so that each proof carries only its own
-    parameter bit CheckOrder = 1'b1,
-    parameter bit CheckReserve = 1'b1,
-    localparam tev_cfg_t Cfg = FvCfgCtrl,
+    localparam tev_cfg_t Cfg = FvCfg,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumSlots = Cfg.NumSlots,
     localparam int unsigned IndexWidth = $clog2(Cfg.NumSlots)
@@ -58,56 +55,40 @@ module fv_ctrl
     input logic     [  IndexWidth-1:0]      ack_slot_pick
 );
 
-  localparam int unsigned SeqWidth = IndexWidth + 2;
-  localparam int unsigned ClaimShift = $clog2(WordsPerPage);
   localparam int unsigned SpareWidth = $clog2(Cfg.SparePages + 1);
-  localparam int unsigned EnvPages = 10;  // pages of the modelled allocator
-  localparam int unsigned EnvSpares = NumLinks * Cfg.SparePages;
-  localparam int unsigned FreeAtFill = EnvPages - EnvSpares;
   localparam int unsigned AvailWidth = PageCountWidth + 1;
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned RetireBound = 2 * BuilderBound;
-  localparam logic [NumLinks-1:0] AllLinks = '1;
 
   // The retire bound does not depend on page traffic, so its proof runs without
   // any, which keeps it short.
   localparam bit PageTraffic = BuilderBound == 0;
 
-  typedef logic [SeqWidth-1:0] seq_t;
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [SpareWidth-1:0] spare_count_t;
   typedef logic [AvailWidth-1:0] avail_t;
   typedef logic [WaitWidth-1:0] wait_t;
 
-  // RESET
-  // The run starts in reset; later resets are free.
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  assume property (@(posedge clk) started || !rst_n);
+  fv_reset_start u_start (.*);
 
   // REGISTERS
-  // Caps, windows and timeouts are locked while events are in flight and are held
-  // for the whole run. Caps of 1, 128, 129 and 256 words give claims of one or two
-  // pages on both sides of a page boundary.
+  // Windows and timeouts are locked while events are in flight and are held for the
+  // whole run, like the caps.
   typedef struct packed {
-    logic [2:0]               l1_win_min;
-    logic [2:0]               l1_win_max;
-    logic [2:0]               l1_timeout;
-    logic [2:0]               l2_win_min;
-    logic [2:0]               l2_win_max;
-    logic [2:0]               l2_timeout;
-    logic [2:0]               link_timeout;
-    logic [NumLinks-1:0][1:0] cap_pick;
+    logic [2:0] l1_win_min;
+    logic [2:0] l1_win_max;
+    logic [2:0] l1_timeout;
+    logic [2:0] l2_win_min;
+    logic [2:0] l2_win_max;
+    logic [2:0] l2_timeout;
+    logic [2:0] link_timeout;
   } locked_t;
 
-  locked_t  locked;
-  locked_t  locked_held;
-  tev_ctl_t ctl;
-  claim_t   link_claim  [NumLinks];
+  locked_t                 locked;
+  locked_t                 locked_held;
+  tev_ctl_t                ctl_base;
+  tev_ctl_t                ctl;
+  claim_t   [NumLinks-1:0] link_claim;
 
   assign locked = '{
           l1_win_min: l1_win_min,
@@ -116,8 +97,7 @@ module fv_ctrl
           l2_win_min: l2_win_min,
           l2_win_max: l2_win_max,
           l2_timeout: l2_timeout,
-          link_timeout: link_timeout,
-          cap_pick: cap_pick
+          link_timeout: link_timeout
       };
 
   always_ff @(posedge clk) begin
@@ -126,33 +106,24 @@ module fv_ctrl
 
   assume property (@(posedge clk) !rst_n || locked == locked_held);
 
+  fv_registers #(
+      .NumLinks(NumLinks)
+  ) u_registers (
+      .ctl(ctl_base),
+      .*
+  );
+
   always_comb begin
-    ctl               = '0;
-    ctl.run_en        = run_en;
-    ctl.force_busy    = force_busy;
-    ctl.link_en       = link_mask_t'(link_en);
-    ctl.orbit_len     = bc_cnt_t'(3564);
-    ctl.l1_win_min    = bunch_time_t'(l1_win_min);
-    ctl.l1_win_max    = bunch_time_t'(l1_win_max);
-    ctl.l1_timeout    = bunch_time_t'(l1_timeout);
-    ctl.l2_win_min    = bunch_time_t'(l2_win_min);
-    ctl.l2_win_max    = bunch_time_t'(l2_win_max);
-    ctl.l2_timeout    = bunch_time_t'(l2_timeout);
-    ctl.link_timeout  = bunch_time_t'(link_timeout);
-    ctl.reaction_time = bunch_time_t'(reaction_time);
-    ctl.slot_reserve  = (SlotWidth + 1)'(slot_reserve);
-    ctl.page_reserve  = page_count_t'(page_reserve);
-    ctl.halt_mask     = halt_mask;
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      case (cap_pick[link])
-        2'd0: ctl.cap[link] = sec_len_t'(1);
-        2'd1: ctl.cap[link] = sec_len_t'(128);
-        2'd2: ctl.cap[link] = sec_len_t'(129);
-        default: ctl.cap[link] = sec_len_t'(256);
-      endcase
-      link_claim[link] = claim_t'(ctl.cap[link] >> ClaimShift) +
-          claim_t'(ctl.cap[link][ClaimShift-1:0] != '0);
-    end
+    ctl              = ctl_base;
+    ctl.orbit_len    = bc_cnt_t'(3564);
+    ctl.l1_win_min   = bunch_time_t'(l1_win_min);
+    ctl.l1_win_max   = bunch_time_t'(l1_win_max);
+    ctl.l1_timeout   = bunch_time_t'(l1_timeout);
+    ctl.l2_win_min   = bunch_time_t'(l2_win_min);
+    ctl.l2_win_max   = bunch_time_t'(l2_win_max);
+    ctl.l2_timeout   = bunch_time_t'(l2_timeout);
+    ctl.link_timeout = bunch_time_t'(link_timeout);
+    ctl.halt_mask    = halt_mask;
   end
 
   trig_msg_t trig_msg;
@@ -191,42 +162,10 @@ module fv_ctrl
   logic        [NumSlots-1:0] l2_reject;
   logic        [NumSlots-1:0] slot_l2_done;
   logic                       pages_ok;
+  logic                       run_idle;
+  logic                       all_free;
 
-  fv_ctrl_wrap u_wrap (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .bc_strobe      (bc_strobe),
-      .trig_valid     (trig_valid),
-      .trig_msg       (trig_msg),
-      .ctl            (ctl),
-      .halt_clear     (halt_clear),
-      .recovery_active(recovery_active),
-      .free_slots     (free_slots),
-      .avail_pages    (avail_pages),
-      .link_exp       (link_exp),
-      .link_adv       (link_adv),
-      .sec_done_valid (sec_done_valid),
-      .sec_done       (sec_done),
-      .trig_wr_ready  (trig_wr_ready),
-      .fill_done      (fill_done),
-      .free_count     (free_count),
-      .page_pop       (page_pop),
-      .page_push      (page_push),
-      .cmd_valid      (cmd_valid),
-      .cmd            (cmd),
-      .cmd_ready      (cmd_ready),
-      .ack_valid      (ack_valid),
-      .ack            (ack),
-      .l0_take        (l0_take),
-      .l0_slot        (l0_slot),
-      .l1_accept      (l1_accept),
-      .decision_slot  (decision_slot),
-      .l1_drop        (l1_drop),
-      .l2_decide      (l2_decide),
-      .l2_reject      (l2_reject),
-      .slot_l2_done   (slot_l2_done),
-      .pages_ok       (pages_ok)
-  );
+  fv_ctrl_wrap u_wrap (.*);
 
   // LINKS
   // A link advances over its expected event, may take spare pages for it within its
@@ -236,8 +175,7 @@ module fv_ctrl
   logic         [NumLinks-1:0] close_wait;
   sec_done_t    [NumLinks-1:0] close_held;
   claim_t                      used       [NumLinks];
-  spare_count_t                owed       [NumLinks];  // spares used, refill not yet granted
-  logic         [NumLinks-1:0] refill;
+  spare_count_t [NumLinks-1:0] owed;
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     claim_t    claim;
@@ -263,7 +201,6 @@ module fv_ctrl
       if (!rst_n) begin
         close_wait[link] <= 1'b0;
         used[link]       <= '0;
-        owed[link]       <= '0;
       end else begin
         if (link_adv[link]) begin
           close_wait[link] <= !close_pick[link];
@@ -274,7 +211,6 @@ module fv_ctrl
             close_wait[link] <= 1'b0;
           end
         end
-        owed[link] <= owed[link] + spare_count_t'(consume[link]) - spare_count_t'(refill[link]);
       end
     end
 
@@ -286,43 +222,12 @@ module fv_ctrl
   end
 
   // PAGES
-  // The allocator holds EnvPages pages: free, spares of the links, or in chains that
-  // the builder returns. A pop refills one used spare, lowest link first. The fill
-  // is shortened to one step, as nothing is taken before it is done.
-  page_count_t chains;
-  logic        owed_any;
-
-  always_comb begin
-    refill   = '0;
-    owed_any = 1'b0;
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (owed[link] != '0 && !owed_any) begin
-        refill[link] = page_pop;
-        owed_any     = 1'b1;
-      end
-    end
-  end
-
-  assign page_pop  = pop_pick && fill_done && owed_any && free_count != '0;
-  assign page_push = push_pick && fill_done && chains != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_count <= '0;
-      fill_done  <= 1'b0;
-      chains     <= '0;
-    end else begin
-      if (!fill_done) begin
-        if (fill_pick) begin
-          fill_done  <= 1'b1;
-          free_count <= page_count_t'(FreeAtFill);
-        end
-      end else begin
-        free_count <= free_count + page_count_t'(page_push) - page_count_t'(page_pop);
-      end
-      chains <= chains - page_count_t'(page_push) + page_count_t'($countones(consume));
-    end
-  end
+  fv_page_pool #(
+      .NumLinks  (NumLinks),
+      .SparePages(Cfg.SparePages)
+  ) u_pool (
+      .*
+  );
 
   // BUILDER
   logic   [NumSlots-1:0] commanded;
@@ -385,246 +290,67 @@ module fv_ctrl
     end
   end
 
-  // SLOT SHADOW
-  // Occupied from the L0 to the L1 drop or the acknowledge; L1 accept, L1A sequence
-  // numbers, closes, L2 decisions and the link mask of the occupancy. An L0 is acted
-  // on in the cycle after it is presented, with the link mask of that cycle.
-  link_mask_t                link_en_q;
-  logic       [NumSlots-1:0] acked_q;
+  // ACKNOWLEDGE SHADOW
+  logic [NumSlots-1:0] acked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_en_q <= '0;
-      acked_q   <= '0;
+      acked_q <= '0;
     end else begin
-      link_en_q <= ctl.link_en;
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         acked_q[slot] <= ack_valid && ack.slot == slot_t'(slot);
       end
     end
   end
 
-  logic       [NumSlots-1:0] occupied;
-  logic       [NumSlots-1:0] acquired;  // L1-accepted in this occupancy
-  logic       [NumSlots-1:0] queued;  // L1-accepted, not yet commanded
-  logic       [NumSlots-1:0] decided;
-  logic       [NumSlots-1:0] rejected;
-  seq_t                      l1a_seq                                    [NumSlots];
-  logic       [NumLinks-1:0] closed                                     [NumSlots];
-  link_mask_t                mask                                       [NumSlots];
-  seq_t                      l1a_count;
-  seq_t                      cmd_count;
-  seq_t                      link_seq                                   [NumLinks];
+  // CHECKERS
+  // The properties and their shadow state are those bound into the units in
+  // simulation. Each proof keeps only its own group of them.
+  link_exp_t link_exp_array[NumLinks];
+  sec_done_t sec_done_array[NumLinks];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occupied  <= '0;
-      acquired  <= '0;
-      queued    <= '0;
-      decided   <= '0;
-      rejected  <= '0;
-      l1a_count <= '0;
-      cmd_count <= '0;
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        l1a_seq[slot] <= '0;
-        closed[slot]  <= '0;
-        mask[slot]    <= '0;
-      end
-      for (int unsigned link = 0; link < NumLinks; link++) begin
-        link_seq[link] <= '0;
-      end
-    end else begin
-      if (l1_accept) begin
-        l1a_count <= l1a_count + 1'b1;
-      end
-      if (cmd_take) begin
-        cmd_count <= cmd_count + 1'b1;
-      end
-      for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (link_adv[link]) begin
-          link_seq[link] <= link_seq[link] + 1'b1;
-        end
-      end
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        if (l1_drop[slot] || (ack_valid && ack.slot == slot_t'(slot))) begin
-          occupied[slot] <= 1'b0;
-        end
-        if (l1_accept && decision_slot == slot_t'(slot)) begin
-          acquired[slot] <= 1'b1;
-          queued[slot]   <= 1'b1;
-          l1a_seq[slot]  <= l1a_count;
-        end
-        if (cmd_take && cmd.slot == slot_t'(slot)) begin
-          queued[slot] <= 1'b0;
-        end
-        if (l2_decide[slot]) begin
-          decided[slot]  <= 1'b1;
-          rejected[slot] <= l2_reject[slot];
-        end
-        for (int unsigned link = 0; link < NumLinks; link++) begin
-          if (sec_done_valid[link] && sec_done[link].slot == slot_t'(slot)) begin
-            closed[slot][link] <= 1'b1;
-          end
-        end
-        if (l0_take && l0_slot == slot_t'(slot)) begin
-          occupied[slot] <= 1'b1;
-          acquired[slot] <= 1'b0;
-          queued[slot]   <= 1'b0;
-          decided[slot]  <= 1'b0;
-          rejected[slot] <= 1'b0;
-          closed[slot]   <= '0;
-          mask[slot]     <= link_en_q;
-        end
-      end
-    end
+  for (genvar link = 0; link < NumLinks; link++) begin : g_array
+    assign link_exp_array[link] = link_exp[link];
+    assign sec_done_array[link] = sec_done[link];
   end
 
-  // RESERVE SHADOW
-  // Claims taken at the L0, returned by the L1 drop and the closes, used by the pops.
-  // The claim of an event that ends at L1 is returned one cycle after the drop.
-  avail_t                slot_claim  [NumSlots];
-  avail_t                outstanding;
-  avail_t                event_claim;
-  avail_t                returns;
-  logic   [NumSlots-1:0] drop_q;
+  tev_ctrl_sva #(
+      .Cfg         (Cfg),
+      .BuilderBound(BuilderBound)
+  ) u_ctrl_check (
+      .link_exp(link_exp_array),
+      .sec_done(sec_done_array),
+      .*
+  );
 
-  always_comb begin
-    event_claim = '0;
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (link_en_q[link]) begin
-        event_claim = event_claim + avail_t'(link_claim[link]);
-      end
-    end
-    returns = '0;
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (sec_done_valid[link]) begin
-        returns = returns + avail_t'(sec_done[link].claim_return);
-      end
-    end
-    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (drop_q[slot]) begin
-        returns = returns + slot_claim[slot];
-      end
-    end
-  end
+  tev_busy_sva #(
+      .Cfg(Cfg)
+  ) u_busy_check (
+      .sec_done(sec_done_array),
+      .*
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outstanding <= '0;
-      drop_q      <= '0;
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        slot_claim[slot] <= '0;
-      end
-    end else begin
-      outstanding <= outstanding + (l0_take ? event_claim : '0) - returns - avail_t'(page_pop);
-      drop_q <= l1_drop;
-      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-        if (l0_take && l0_slot == slot_t'(slot)) begin
-          slot_claim[slot] <= event_claim;
-        end
-      end
-    end
-  end
-
-  // PROPERTY GROUPS
-  index_t cmd_index;
-  index_t l0_index;
-
-  assign cmd_index = index_t'(cmd.slot);
-  assign l0_index  = index_t'(l0_slot);
-
-  if (CheckOrder) begin : g_order
-    // COMMANDS
-    // A command goes to a slot that was L1-accepted in this occupancy and not yet
-    // commanded, so at most once per occupancy.
-    assert property (@(posedge clk) !rst_n || !cmd_take ||
-        (cmd.slot < NumSlots && queued[cmd_index]));
-
-    // Commands leave in L1A order.
-    assert property (@(posedge clk) !rst_n || !cmd_take || l1a_seq[cmd_index] == cmd_count);
-
-    // Only after the L2 decision, as readout or discard by that decision, with every
-    // link closed and the link mask of the L0.
-    assert property (@(posedge clk) !rst_n || !cmd_take || decided[cmd_index]);
-    assert property (@(posedge clk) !rst_n || !cmd_take || cmd.op == rejected[cmd_index]);
-    assert property (@(posedge clk) !rst_n || !cmd_take || closed[cmd_index] == AllLinks);
-    assert property (@(posedge clk) !rst_n || !cmd_take || cmd.link_mask == mask[cmd_index]);
-
-    // SLOTS
-    // An L0 takes a slot that is not occupied, or one acknowledged in that cycle.
-    assert property (@(posedge clk) !rst_n || !l0_take ||
-        (l0_slot < NumSlots && (!occupied[l0_index] || (ack_valid && ack.slot == l0_slot))));
-    assert property (@(posedge clk) !rst_n || !l1_accept ||
-        (decision_slot < NumSlots && occupied[index_t'(decision_slot)] &&
-         !queued[index_t'(decision_slot)]));
-    assert property (@(posedge clk) !rst_n || free_slots <= NumSlots);
-
-    // What the busy unit proof takes from the trigger checker: an L0 only with the
-    // pages, an L1 drop only of a slot still waiting for its L1.
-    assert property (@(posedge clk) !rst_n || !l0_take || pages_ok);
-    for (genvar slot = 0; slot < NumSlots; slot++) begin : g_drop
-      assert property (@(posedge clk) !rst_n || !l1_drop[slot] ||
-          (occupied[slot] && !acquired[slot]));
-    end
-
-    // Each link sees the L1-accepted events in L1A order.
-    for (genvar link = 0; link < NumLinks; link++) begin : g_link_order
-      assert property (@(posedge clk) !rst_n || !link_exp[link].valid ||
-          (link_exp[link].slot < NumSlots &&
-           l1a_seq[index_t'(link_exp[link].slot)] == link_seq[link] &&
-           occupied[index_t'(link_exp[link].slot)]));
-    end
-  end
-
-  // RESERVE
-  // The available pages are the free pages less the unused claims, and never
-  // negative once the fill is done.
-  if (CheckReserve) begin : g_reserve
-    assert property (@(posedge clk) !rst_n || avail_pages == avail_t'(free_count) - outstanding);
-    assert property (@(posedge clk) !rst_n || !fill_done || !avail_pages[AvailWidth-1]);
-  end
-
-  // RETIRE TIME
-  // From the cycle the oldest queued event has every link closed and its L2
-  // decision, its slot leaves the acquisition within RetireBound cycles. The
-  // lemmas tie the wait to the builder's own counters.
+  // RETIRE LEMMAS
+  // The timely builder is never late by the checker's measure, so the retire bound
+  // holds for every event here. The other lemmas tie the checker's wait to the
+  // builder's own counters.
   if (BuilderBound != 0) begin : g_retire
-    logic  [NumSlots-1:0] retire_ready;
-    logic  [NumSlots-1:0] tracking;
-    wait_t                retire_wait  [NumSlots];
-
     for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
-      assign retire_ready[slot] = queued[slot] && l1a_seq[slot] == cmd_count &&
-          closed[slot] == AllLinks && decided[slot];
+      logic  tracking;
+      logic  queued;
+      wait_t retire_wait;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          tracking[slot]    <= 1'b0;
-          retire_wait[slot] <= '0;
-        end else if (tracking[slot]) begin
-          if (!slot_l2_done[slot]) begin
-            tracking[slot] <= 1'b0;
-          end else if (retire_wait[slot] != '1) begin
-            retire_wait[slot] <= retire_wait[slot] + 1'b1;
-          end
-        end else if (retire_ready[slot]) begin
-          tracking[slot]    <= 1'b1;
-          retire_wait[slot] <= wait_t'(1);
-        end
-      end
+      assign tracking    = u_ctrl_check.tracking[slot];
+      assign queued      = u_ctrl_check.queued[slot];
+      assign retire_wait = wait_t'(u_ctrl_check.retire_wait[slot]);
 
-      assert property (@(posedge clk) !rst_n || !retire_ready[slot] ||
-          (cmd_valid && cmd.slot == slot_t'(slot)));
-      assert property (@(posedge clk) !rst_n || !tracking[slot] ||
-          retire_wait[slot] <= wait_t'(RetireBound));
-
-      // Lemmas
-      assert property (@(posedge clk) !rst_n || !tracking[slot] || !queued[slot] ||
-          (cmd_valid && cmd.slot == slot_t'(slot) && cmd_wait == retire_wait[slot]));
-      assert property (@(posedge clk) !rst_n || !tracking[slot] || !commanded[slot] ||
-          retire_wait[slot] <= ack_wait[slot] + wait_t'(BuilderBound));
-      assert property (@(posedge clk) !rst_n || !tracking[slot] || queued[slot] ||
-          commanded[slot] || !slot_l2_done[slot]);
+      assert property (@(posedge clk) !rst_n || !tracking || !u_ctrl_check.late[slot]);
+      assert property (@(posedge clk) !rst_n || !tracking || !queued ||
+          (cmd_valid && cmd.slot == slot_t'(slot) && cmd_wait == retire_wait));
+      assert property (@(posedge clk) !rst_n || !tracking || !commanded[slot] ||
+          retire_wait <= ack_wait[slot] + wait_t'(BuilderBound));
+      assert property (@(posedge clk) !rst_n || !tracking || queued || commanded[slot] ||
+          !slot_l2_done[slot]);
       assert property (@(posedge clk) !rst_n || !commanded[slot] ||
           ack_wait[slot] < wait_t'(BuilderBound));
       for (genvar other = 0; other < NumSlots; other++) begin : g_other
@@ -634,16 +360,16 @@ module fv_ctrl
         end
       end
 
-      cover property (@(posedge clk) rst_n && tracking[slot] &&
-          retire_wait[slot] == wait_t'(RetireBound) && !slot_l2_done[slot]);
+      cover property (@(posedge clk) rst_n && tracking &&
+          retire_wait == wait_t'(RetireBound) && !slot_l2_done[slot]);
     end
 
     assert property (@(posedge clk) !rst_n || cmd_wait < wait_t'(BuilderBound));
   end
 
   // REACHABILITY
-  cover property (@(posedge clk) rst_n && cmd_take && cmd_count == seq_t'(NumSlots + 1));
-  cover property (@(posedge clk) rst_n && l0_take && acked_q[l0_index]);
+  cover property (@(posedge clk) rst_n && cmd_take && 32'(u_ctrl_check.cmd_count) == NumSlots + 1);
+  cover property (@(posedge clk) rst_n && l0_take && acked_q[index_t'(l0_slot)]);
   cover property (@(posedge clk) rst_n && fill_done && avail_pages == '0);
 
 endmodule

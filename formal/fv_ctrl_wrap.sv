@@ -3,7 +3,7 @@ module fv_ctrl_wrap
   import tev_pkg::*;
   import fv_pkg::*;
 #(
-    localparam tev_cfg_t Cfg = FvCfgCtrl,
+    localparam tev_cfg_t Cfg = FvCfg,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumSlots = Cfg.NumSlots
 ) (
@@ -40,7 +40,9 @@ module fv_ctrl_wrap
     output logic        [    NumSlots-1:0] l2_decide,
     output logic        [    NumSlots-1:0] l2_reject,
     output logic        [    NumSlots-1:0] slot_l2_done,
-    output logic                           pages_ok
+    output logic                           pages_ok,
+    output logic                           run_idle,
+    output logic                           all_free
 );
 
   // The unit's own concurrent assertions use implications that the Yosys frontend
@@ -56,45 +58,22 @@ module fv_ctrl_wrap
   end
 
   // The outputs that no property reads are left open.
-  `pragma diagnostic ignore="-Wempty-output-connection"
   tev_ctrl #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .bc_strobe      (bc_strobe),
-      .trig_valid     (trig_valid),
-      .trig_msg       (trig_msg),
-      .ctl            (ctl),
-      .halt_clear     (halt_clear),
-      .recovery_active(recovery_active),
-      .busy           (),
-      .busy_causes    (),
-      .halted         (),
-      .run_idle       (),
-      .free_slots     (free_slots),
-      .avail_pages    (avail_pages),
-      .log_valid      (),
-      .log            (),
-      .log_msg        (),
-      .slot_fsm       (),
-      .events         (),
-      .link_exp       (link_exp_array),
-      .link_adv       (link_adv),
-      .sec_done_valid (sec_done_valid),
-      .sec_done       (sec_done_array),
-      .trig_wr_valid  (),
-      .trig_wr        (),
-      .trig_wr_ready  (trig_wr_ready),
-      .fill_done      (fill_done),
-      .free_count     (free_count),
-      .page_pop       (page_pop),
-      .page_push      (page_push),
-      .cmd_valid      (cmd_valid),
-      .cmd            (cmd),
-      .cmd_ready      (cmd_ready),
-      .ack_valid      (ack_valid),
-      .ack            (ack)
+      .busy         (),
+      .busy_causes  (),
+      .halted       (),
+      .log_valid    (),
+      .log          (),
+      .log_msg      (),
+      .slot_fsm     (),
+      .events       (),
+      .link_exp     (link_exp_array),
+      .sec_done     (sec_done_array),
+      .trig_wr_valid(),
+      .trig_wr      (),
+      .*
   );
 
   assign l0_take       = u_dut.l0_take;
@@ -106,5 +85,6 @@ module fv_ctrl_wrap
   assign l2_reject     = u_dut.l2_reject;
   assign slot_l2_done  = u_dut.slot_l2_done;
   assign pages_ok      = u_dut.pages_ok;
+  assign all_free      = u_dut.all_free;
 
 endmodule

@@ -1,9 +1,9 @@
-// Formal harness of the page allocator: no page granted twice, lost or freed twice.
+// Formal harness of the page allocator: contracts of its neighbours and inductive invariants.
 module fv_page_alloc
   import tev_pkg::*;
   import fv_pkg::*;
 #(
-    localparam tev_cfg_t Cfg = FvCfgPageAlloc,
+    localparam tev_cfg_t Cfg = FvCfg,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumPages = Cfg.NumPages,
     localparam int unsigned IndexWidth = $clog2(Cfg.NumPages),
@@ -90,70 +90,9 @@ module fv_page_alloc
   page_t                             next_dout;
   page_t         [     NumPages-1:0] next_memory;
 
-  fv_page_alloc_wrap u_wrap (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .page_req          (page_req),
-      .page_grant        (page_grant),
-      .grant_page        (grant_page),
-      .next_wr_valid     (next_wr_valid),
-      .next_wr           (next_wr),
-      .next_wr_ready     (next_wr_ready),
-      .next_rd_valid     (next_rd_valid),
-      .next_rd           (next_rd),
-      .next_rd_ready     (next_rd_ready),
-      .next_rsp_valid    (next_rsp_valid),
-      .next_rsp          (next_rsp),
-      .free_valid        (free_valid),
-      .free_page         (free_page),
-      .free_ready        (free_ready),
-      .fill_done         (fill_done),
-      .free_count        (free_count),
-      .pop               (pop),
-      .push              (push),
-      .fsm               (fsm),
-      .list_write        (list_write),
-      .list_wdata        (list_wdata),
-      .active            (active),
-      .fill_complete     (fill_complete),
-      .fill_page         (fill_page),
-      .region_head       (region_head),
-      .region_count      (region_count),
-      .list_issue        (list_issue),
-      .region_pick       (region_pick),
-      .region_priority   (region_priority),
-      .list_pin_we       (list_pin_we),
-      .list_pin_waddr    (list_pin_waddr),
-      .list_pin_wdata    (list_pin_wdata),
-      .list_pin_re       (list_pin_re),
-      .list_pin_raddr    (list_pin_raddr),
-      .list_dout_valid   (list_dout_valid),
-      .list_dout         (list_dout),
-      .list_memory       (list_memory),
-      .prefetch_read_ptr (prefetch_read_ptr),
-      .prefetch_write_ptr(prefetch_write_ptr),
-      .prefetch_count    (prefetch_count),
-      .prefetch_entries  (prefetch_entries),
-      .initial_count     (initial_count),
-      .next_pin_en       (next_pin_en),
-      .next_pin_we       (next_pin_we),
-      .next_pin_addr     (next_pin_addr),
-      .next_pin_wdata    (next_pin_wdata),
-      .next_pin_read     (next_pin_read),
-      .next_macro_read   (next_macro_read),
-      .next_dout         (next_dout),
-      .next_memory       (next_memory)
-  );
+  fv_page_alloc_wrap u_wrap (.*);
 
-  // RESET
-  // The run starts in reset; later resets are free.
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  assume property (@(posedge clk) started || !rst_n);
+  fv_reset_start u_start (.*);
 
   // LINK SPARES
   // A link asks while it holds fewer than its spares and opens chains only once the
@@ -175,48 +114,27 @@ module fv_page_alloc
     end
   end
 
-  // OWNERSHIP SHADOW
-  // owned: granted to a link and not yet freed by the builder. allocated: in the
-  // allocator (free list, its pipeline or the prefetch queue).
-  logic        [NumPages-1:0] owned;
-  logic        [NumPages-1:0] allocated;
-  logic                       granted;
-  index_t                     grant_index;
-  index_t                     free_index;
-  index_t                     write_index;
-  page_count_t                owned_count;
+  // CHECKER
+  // The properties and their shadow state are those bound into the unit in
+  // simulation.
+  next_wr_t      next_wr_array     [  NumLinks];
+  region_count_t region_count_array[NumRegions];
 
-  assign granted     = page_grant != '0;
-  assign grant_index = index_t'(grant_page);
-  assign free_index  = index_t'(free_page);
-  assign write_index = index_t'(list_wdata);
-
-  always_comb begin
-    owned_count = '0;
-    for (int unsigned page = 0; page < NumPages; page++) begin
-      owned_count = owned_count + page_count_t'(owned[page]);
-    end
+  for (genvar link = 0; link < NumLinks; link++) begin : g_next_wr
+    assign next_wr_array[link] = next_wr[link];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owned     <= '0;
-      allocated <= '0;
-    end else begin
-      if (push) begin
-        owned[free_index] <= 1'b0;
-      end
-      if (granted) begin
-        owned[grant_index] <= 1'b1;
-      end
-      if (granted) begin
-        allocated[grant_index] <= 1'b0;
-      end
-      if (list_write) begin
-        allocated[write_index] <= 1'b1;
-      end
-    end
+  for (genvar region = 0; region < NumRegions; region++) begin : g_region_count
+    assign region_count_array[region] = region_count[region];
   end
+
+  tev_page_alloc_sva #(
+      .Cfg(Cfg)
+  ) u_check (
+      .next_wr(next_wr_array),
+      .region_count(region_count_array),
+      .*
+  );
 
   // HANDSHAKE HOLD
   logic                        free_wait;
@@ -248,113 +166,21 @@ module fv_page_alloc
   // The builder frees and reads only pages it holds, and a link chains only pages
   // it holds. The builder has no event, so no page, before the fill is done.
   // Requests stay valid and unchanged until taken.
-  assume property (@(posedge clk) !free_valid || (free_page < NumPages && owned[free_index]));
+  assume property (@(posedge clk) !free_valid || (free_page < NumPages && u_check.owned[index_t'(free_page)]));
   assume property (@(posedge clk) !free_valid || fill_done);
   assume property (@(posedge clk) !free_wait || (free_valid && free_page == free_held));
   assume property (@(posedge clk)
-      !next_rd_valid || (next_rd.page < NumPages && owned[index_t'(next_rd.page)]));
+      !next_rd_valid || (next_rd.page < NumPages && u_check.owned[index_t'(next_rd.page)]));
   assume property (@(posedge clk) !read_wait || (next_rd_valid && next_rd == read_held));
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_chain
     assume property (@(posedge clk) !next_wr_valid[link] ||
         (next_wr[link].page < NumPages && next_wr[link].next < NumPages &&
-         owned[index_t'(next_wr[link].page)] && owned[index_t'(next_wr[link].next)]));
+         u_check.owned[index_t'(next_wr[link].page)] &&
+         u_check.owned[index_t'(next_wr[link].next)]));
     assume property (@(posedge clk) !chain_wait[link] ||
         (next_wr_valid[link] && next_wr[link] == chain_held[link]));
   end
-
-  // NEXT TABLE SHADOW
-  page_t [   NumPages-1:0] next_model;
-  logic  [   NumPages-1:0] next_known;
-  logic  [ReadLatency-1:0] read_pipe;
-  logic  [ReadLatency-1:0] read_pipe_known;
-  page_t [ReadLatency-1:0] read_pipe_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_known      <= '0;
-      read_pipe       <= '0;
-      read_pipe_known <= '0;
-    end else begin
-      for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (next_wr_valid[link] && next_wr_ready[link]) begin
-          next_known[index_t'(next_wr[link].page)] <= 1'b1;
-        end
-      end
-      read_pipe       <= {read_pipe[ReadLatency-2:0], next_rd_valid && next_rd_ready};
-      read_pipe_known <= {read_pipe_known[ReadLatency-2:0], next_known[index_t'(next_rd.page)]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (next_wr_valid[link] && next_wr_ready[link]) begin
-        next_model[index_t'(next_wr[link].page)] <= next_wr[link].next;
-      end
-    end
-    read_pipe_next[0] <= next_model[index_t'(next_rd.page)];
-    for (int unsigned stage = 1; stage < ReadLatency; stage++) begin
-      read_pipe_next[stage] <= read_pipe_next[stage-1];
-    end
-  end
-
-  // GRANTS
-  assert property (@(posedge clk) !rst_n || (page_grant & (page_grant - 1'b1)) == '0);
-  assert property (@(posedge clk) !rst_n || (page_grant & ~page_req) == '0);
-  assert property (@(posedge clk) !rst_n || !granted || grant_page < NumPages);
-
-  // A page granted to a link is not granted again until the builder frees it.
-  assert property (@(posedge clk) !rst_n || !granted || !owned[grant_index]);
-
-  // ALLOCATOR SIDE
-  // No page enters the free list while the allocator already holds it, or while a
-  // link or the builder holds it.
-  assert property (@(posedge clk) !rst_n || !list_write || list_wdata < NumPages);
-
-  // FILL STATE
-  assert property (@(posedge clk) !rst_n || fsm == (fill_done ? 4'd2 : fill_complete ? 4'd1 : 4'd0));
-  assert property (@(posedge clk) !rst_n || !list_write || !allocated[write_index]);
-  assert property (@(posedge clk) !rst_n || !list_write || !owned[write_index] || push);
-  assert property (@(posedge clk) !rst_n || (allocated & owned) == '0);
-
-  // COUNTS
-  // Pages held outside plus the free count make up every page once the fill is done.
-  assert property (@(posedge clk) !rst_n || !fill_done || free_count + owned_count == NumPages);
-  assert property (@(posedge clk) !rst_n || free_count + owned_count <= NumPages);
-  assert property (@(posedge clk) !rst_n || pop == (granted && fill_done));
-  assert property (@(posedge clk) !rst_n || push == (free_valid && free_ready));
-
-  // NEXT TABLE
-  assert property (@(posedge clk) !rst_n || next_rsp_valid == read_pipe[ReadLatency-1]);
-  assert property (@(posedge clk) !rst_n || !next_rsp_valid || !read_pipe_known[ReadLatency-1] ||
-      next_rsp.next == read_pipe_next[ReadLatency-1]);
-
-  // RESIDUE ROTATION
-  // While every region holds pages, each free-list read takes the region after the
-  // one read last, so consecutive grants cycle through the residues.
-  logic [NumRegions-1:0] region_ready;
-  logic [NumRegions-1:0] last_pick;
-  logic                  picked;
-
-  always_comb begin
-    for (int unsigned region = 0; region < NumRegions; region++) begin
-      region_ready[region] = region_count[region] != '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      picked    <= 1'b0;
-      last_pick <= '0;
-    end else if (list_issue) begin
-      picked    <= 1'b1;
-      last_pick <= region_pick;
-    end
-  end
-
-  assert property (@(posedge clk) !rst_n || !list_issue || (region_pick & region_ready) != '0);
-  assert property (@(posedge clk) !rst_n || !(list_issue && picked && region_ready == '1) ||
-      region_pick == {last_pick[NumRegions-2:0], last_pick[NumRegions-1]});
 
   // INDUCTIVE INVARIANTS
   // Where each page sits inside the allocator: its residue region of the free list
@@ -443,7 +269,7 @@ module fv_page_alloc
         places = places + 1'b1;
       end
       page_inside[page] = places != '0;
-      places = places + place_count_t'(owned[page]) +
+      places = places + place_count_t'(u_check.owned[page]) +
           place_count_t'(!fill_complete && page_t'(page) >= fill_page);
       page_placed_once[page] = places == place_count_t'(1);
     end
@@ -464,8 +290,8 @@ module fv_page_alloc
   assign read_region  = region_t'(list_pin_raddr >> EntryWidth);
 
   assert property (@(posedge clk) !rst_n || page_placed_once == '1);
-  assert property (@(posedge clk) !rst_n || allocated == page_inside);
-  assert property (@(posedge clk) !rst_n || fill_done || owned_count == page_count_t'(initial_count));
+  assert property (@(posedge clk) !rst_n || u_check.allocated == page_inside);
+  assert property (@(posedge clk) !rst_n || fill_done || u_check.owned_count == 32'(initial_count));
   assert property (@(posedge clk) !rst_n || places_in_range);
   assert property (@(posedge clk) !rst_n ||
       free_count == region_total + page_count_t'(list_pin_re) + page_count_t'(list_dout_valid) +
@@ -489,10 +315,10 @@ module fv_page_alloc
       initial_count == InitialGrants));
   assert property (@(posedge clk) !rst_n || fill_done || initial_count == spare_total);
 
-  assert property (@(posedge clk) !rst_n || picked || region_priority == '1);
-  assert property (@(posedge clk) !rst_n || !picked ||
-      (last_pick != '0 && (last_pick & (last_pick - 1'b1)) == '0 &&
-       region_priority == ~(last_pick | (last_pick - 1'b1))));
+  assert property (@(posedge clk) !rst_n || u_check.picked || region_priority == '1);
+  assert property (@(posedge clk) !rst_n || !u_check.picked ||
+      (u_check.last_pick != '0 && (u_check.last_pick & (u_check.last_pick - 1'b1)) == '0 &&
+       region_priority == ~(u_check.last_pick | (u_check.last_pick - 1'b1))));
 
   for (genvar region = 0; region < NumRegions; region++) begin : g_region_invariant
     assert property (@(posedge clk) !rst_n || region_count[region] <= RegionPages);
@@ -507,22 +333,23 @@ module fv_page_alloc
       !(list_pin_re && list_pin_we && list_pin_raddr == list_pin_waddr));
 
   // Next-table reads in the pin flops and at the macro output
-  assert property (@(posedge clk) !rst_n || next_pin_read == read_pipe[0]);
-  assert property (@(posedge clk) !rst_n || next_macro_read == read_pipe[1]);
+  assert property (@(posedge clk) !rst_n || next_pin_read == u_check.read_pipe[0]);
+  assert property (@(posedge clk) !rst_n || next_macro_read == u_check.read_pipe[1]);
   assert property (@(posedge clk) !rst_n || !next_pin_read || (next_pin_en && !next_pin_we));
-  assert property (@(posedge clk) !rst_n || !next_pin_read || !read_pipe_known[0] ||
-      next_memory[index_t'(next_pin_addr)] == read_pipe_next[0]);
-  assert property (@(posedge clk) !rst_n || !next_macro_read || !read_pipe_known[1] ||
-      next_dout == read_pipe_next[1]);
+  assert property (@(posedge clk) !rst_n || !next_pin_read || !u_check.read_pipe_known[0] ||
+      next_memory[index_t'(next_pin_addr)] == u_check.read_pipe_next[0]);
+  assert property (@(posedge clk) !rst_n || !next_macro_read || !u_check.read_pipe_known[1] ||
+      next_dout == u_check.read_pipe_next[1]);
 
   for (genvar page = 0; page < NumPages; page++) begin : g_next_invariant
-    assert property (@(posedge clk) !rst_n || !next_known[page] || next_view[page] == next_model[page]);
+    assert property (@(posedge clk) !rst_n || !u_check.next_known[page] ||
+        next_view[page] == u_check.next_model[page]);
   end
 
   // REACHABILITY
   cover property (@(posedge clk) rst_n && fill_done && push && pop);
   cover property (@(posedge clk) rst_n && fill_done && free_count == '0);
-  cover property (@(posedge clk) rst_n && list_issue && picked && region_ready == '1);
-  cover property (@(posedge clk) rst_n && next_rsp_valid && read_pipe_known[ReadLatency-1]);
+  cover property (@(posedge clk) rst_n && list_issue && u_check.picked && u_check.region_full == '1);
+  cover property (@(posedge clk) rst_n && next_rsp_valid && u_check.read_pipe_known[ReadLatency-1]);
 
 endmodule

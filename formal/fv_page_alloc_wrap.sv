@@ -3,7 +3,7 @@ module fv_page_alloc_wrap
   import tev_pkg::*;
   import fv_pkg::*;
 #(
-    localparam tev_cfg_t Cfg = FvCfgPageAlloc,
+    localparam tev_cfg_t Cfg = FvCfg,
     localparam int unsigned NumLinks = Cfg.NumLinks,
     localparam int unsigned NumPages = Cfg.NumPages,
     localparam int unsigned IndexWidth = $clog2(Cfg.NumPages),
@@ -83,27 +83,8 @@ module fv_page_alloc_wrap
   tev_page_alloc #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .page_req      (page_req),
-      .page_grant    (page_grant),
-      .grant_page    (grant_page),
-      .next_wr_valid (next_wr_valid),
-      .next_wr       (next_wr_array),
-      .next_wr_ready (next_wr_ready),
-      .next_rd_valid (next_rd_valid),
-      .next_rd       (next_rd),
-      .next_rd_ready (next_rd_ready),
-      .next_rsp_valid(next_rsp_valid),
-      .next_rsp      (next_rsp),
-      .free_valid    (free_valid),
-      .free_page     (free_page),
-      .free_ready    (free_ready),
-      .fill_done     (fill_done),
-      .free_count    (free_count),
-      .pop           (pop),
-      .push          (push),
-      .fsm           (fsm)
+      .next_wr(next_wr_array),
+      .*
   );
 
   assign list_write         = u_dut.list_write;

@@ -18,7 +18,7 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_fifo.sv tev_rr_arb.sv tev_ram_sp.sv tev_ram_1r1w.sv tev_page_alloc.sv fv_pkg.sv fv_page_alloc_wrap.sv --top fv_page_alloc_wrap
-read_slang tev_pkg.sv fv_pkg.sv fv_page_alloc.sv --top fv_page_alloc
+read_slang tev_pkg.sv fv_pkg.sv fv_env.sv tev_page_alloc_sva.sv fv_page_alloc.sv --top fv_page_alloc
 hierarchy -top fv_page_alloc
 proc
 flatten
@@ -36,4 +36,6 @@ rtl/common/tev_ram_1r1w.sv
 rtl/tev_page_alloc.sv
 formal/fv_pkg.sv
 formal/fv_page_alloc_wrap.sv
+formal/fv_env.sv
+formal/tev_page_alloc_sva.sv
 formal/fv_page_alloc.sv

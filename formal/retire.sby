@@ -13,10 +13,11 @@ cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --ignore-timing tev_pkg.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
-read_slang tev_pkg.sv fv_pkg.sv fv_ctrl.sv --top fv_ctrl -G BuilderBound=4 -G CheckOrder=0 -G CheckReserve=0
+read_slang tev_pkg.sv fv_pkg.sv fv_env.sv tev_ctrl_sva.sv tev_busy_sva.sv fv_ctrl.sv --top fv_ctrl -G BuilderBound=4
 hierarchy -top fv_ctrl
 proc
 flatten
+chformal -assert -remove fv_ctrl/u_busy_check.* fv_ctrl/u_ctrl_check.* fv_ctrl/*retire* %d
 setundef -anyseq
 prep -top fv_ctrl
 memory_map
@@ -30,4 +31,7 @@ rtl/tev_busy.sv
 rtl/tev_ctrl.sv
 formal/fv_pkg.sv
 formal/fv_ctrl_wrap.sv
+formal/fv_env.sv
+formal/tev_ctrl_sva.sv
+formal/tev_busy_sva.sv
 formal/fv_ctrl.sv

@@ -3,33 +3,38 @@ module tev_page_alloc_sva #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type next_wr_t = tev_pkg::next_wr_t,
     parameter type next_rd_req_t = tev_pkg::next_rd_req_t,
-    parameter type next_rd_rsp_t = tev_pkg::next_rd_rsp_t
+    parameter type next_rd_rsp_t = tev_pkg::next_rd_rsp_t,
+    localparam int unsigned NumRegions = Cfg.NumBanks,
+    localparam int unsigned RegionCountWidth = $clog2(Cfg.NumPages / Cfg.NumBanks + 1)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                 [Cfg.NumLinks-1:0] page_req,
-    input logic                 [Cfg.NumLinks-1:0] page_grant,
-    input tev_pkg::page_t                          grant_page,
-    input logic                 [Cfg.NumLinks-1:0] next_wr_valid,
-    input next_wr_t                                next_wr       [Cfg.NumLinks],
-    input logic                 [Cfg.NumLinks-1:0] next_wr_ready,
-    input logic                                    next_rd_valid,
-    input next_rd_req_t                            next_rd,
-    input logic                                    next_rd_ready,
-    input logic                                    next_rsp_valid,
-    input next_rd_rsp_t                            next_rsp,
-    input logic                                    free_valid,
-    input tev_pkg::page_t                          free_page,
-    input logic                                    free_ready,
-    input logic                                    fill_done,
-    input tev_pkg::page_count_t                    free_count,
-    input logic                                    pop,
-    input logic                                    push,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                 [    Cfg.NumLinks-1:0] page_req,
+    input logic                 [    Cfg.NumLinks-1:0] page_grant,
+    input tev_pkg::page_t                              grant_page,
+    input logic                 [    Cfg.NumLinks-1:0] next_wr_valid,
+    input next_wr_t                                    next_wr       [Cfg.NumLinks],
+    input logic                 [    Cfg.NumLinks-1:0] next_wr_ready,
+    input logic                                        next_rd_valid,
+    input next_rd_req_t                                next_rd,
+    input logic                                        next_rd_ready,
+    input logic                                        next_rsp_valid,
+    input next_rd_rsp_t                                next_rsp,
+    input logic                                        free_valid,
+    input tev_pkg::page_t                              free_page,
+    input logic                                        free_ready,
+    input logic                                        fill_done,
+    input tev_pkg::page_count_t                        free_count,
+    input logic                                        pop,
+    input logic                                        push,
+    input tev_pkg::fsm_state_t                         fsm,
     // state inside the allocator
-    input logic                                    list_write,
-    input tev_pkg::page_t                          list_wdata,
-    input logic                                    fill_complete,
-    input tev_pkg::fsm_state_t                     fsm
+    input logic                                        list_write,
+    input tev_pkg::page_t                              list_wdata,
+    input logic                                        fill_complete,
+    input logic                                        list_issue,
+    input logic                 [      NumRegions-1:0] region_pick,
+    input logic                 [RegionCountWidth-1:0] region_count  [  NumRegions]
 );
 
   import tev_pkg::*;
@@ -42,7 +47,6 @@ module tev_page_alloc_sva #(
   int unsigned owned_count;
 
   assign granted = page_grant != '0;
-
 
   // OWNERSHIP SHADOW
   // owned: granted to a link and not yet freed by the builder. allocated: in the
@@ -71,11 +75,11 @@ module tev_page_alloc_sva #(
   end
 
   // NEXT TABLE SHADOW
-  page_t                   next_model      [   NumPages];
+  page_t [   NumPages-1:0] next_model;
   logic  [   NumPages-1:0] next_known;
   logic  [ReadLatency-1:0] read_pipe;
   logic  [ReadLatency-1:0] read_pipe_known;
-  page_t                   read_pipe_next  [ReadLatency];
+  page_t [ReadLatency-1:0] read_pipe_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,38 +113,71 @@ module tev_page_alloc_sva #(
     end
   end
 
+  // ROTATION SHADOW
+  logic [NumRegions-1:0] region_full;
+  logic [NumRegions-1:0] last_pick;
+  logic                  picked;
+
+  always_comb begin
+    for (int unsigned region = 0; region < NumRegions; region++) begin
+      region_full[region] = region_count[region] != '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      picked    <= 1'b0;
+      last_pick <= '0;
+    end else if (list_issue) begin
+      picked    <= 1'b1;
+      last_pick <= region_pick;
+    end
+  end
+
   // ASSERTIONS
-  default clocking @(posedge clk);
-  endclocking
-  default disable iff (!rst_n);
+  // Each one is a single expression, which both the formal proofs and the
+  // simulation take.
 
   // GRANTS
   // One grant at a time, to a requesting link. A page granted to a link is not
   // granted again until the builder frees it.
-  assert property ((page_grant & (page_grant - 1'b1)) == '0 && (page_grant & ~page_req) == '0)
+  grant_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (page_grant & (page_grant - 1'b1)) == '0 && (page_grant & ~page_req) == '0)
   else $error("tev_page_alloc_sva: grants %b for requests %b", page_grant, page_req);
 
-  assert property (granted |-> 32'(grant_page) < NumPages && !owned[grant_page])
+  grant_free_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !granted || (32'(grant_page) < NumPages && !owned[grant_page]))
   else
     $error("tev_page_alloc_sva: page %0d granted while a link or the builder holds it", grant_page);
 
   // FREES
   // The builder frees only pages it holds, and no page enters the free list while
   // the allocator already holds it.
-  assert property (push |-> 32'(free_page) < NumPages && owned[free_page])
+  free_held_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !push || (32'(free_page) < NumPages && owned[free_page]))
   else $error("tev_page_alloc_sva: page %0d freed while it is free", free_page);
 
-  assert property (list_write |-> 32'(list_wdata) < NumPages && !allocated[list_wdata])
+  list_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !list_write || (32'(list_wdata) < NumPages && !allocated[list_wdata]))
   else $error("tev_page_alloc_sva: page %0d written to the free list twice", list_wdata);
 
-  assert property ((allocated & owned) == '0)
-  else $error("tev_page_alloc_sva: a page is both free and held");
-
-  assert property (list_write |-> 32'(list_wdata) < NumPages && (!owned[list_wdata] || push))
+  list_write_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !list_write || (32'(list_wdata) < NumPages && (!owned[list_wdata] || push)))
   else $error("tev_page_alloc_sva: page %0d written to the free list while it is held", list_wdata);
 
+  held_or_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (allocated & owned) == '0)
+  else $error("tev_page_alloc_sva: a page is both free and held");
+
   // FILL STATE
-  assert property (fsm == (fill_done ? 4'd2 : fill_complete ? 4'd1 : 4'd0))
+  fill_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fsm == (fill_done ? 4'd2 : fill_complete ? 4'd1 : 4'd0))
   else $error("tev_page_alloc_sva: snapshot state %0d disagrees with the fill", fsm);
 
   // CHAINS
@@ -149,9 +186,11 @@ module tev_page_alloc_sva #(
 
     assign chain = next_wr[link];
 
-    assert property (next_wr_valid[link] && next_wr_ready[link] |->
-                     32'(chain.page) < NumPages && 32'(chain.next) < NumPages &&
-                     owned[chain.page] && owned[chain.next])
+    chain_held_pages :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(next_wr_valid[link] && next_wr_ready[link]) ||
+        (32'(chain.page) < NumPages && 32'(chain.next) < NumPages &&
+         owned[chain.page] && owned[chain.next]))
     else
       $error(
           "tev_page_alloc_sva: link %0d chains page %0d to %0d, not both held",
@@ -163,37 +202,47 @@ module tev_page_alloc_sva #(
 
   // A read of a page that no one holds only returns a stale pointer, so only reads
   // of pages in the free list are flagged.
-  assert property (next_rd_valid && next_rd_ready |->
-                   32'(next_rd.page) < NumPages && !allocated[next_rd.page])
+  read_unfree_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(next_rd_valid && next_rd_ready) ||
+      (32'(next_rd.page) < NumPages && !allocated[next_rd.page]))
   else $error("tev_page_alloc_sva: next pointer of page %0d read while it is free", next_rd.page);
 
   // COUNTS
   // Pages held outside plus the free count make up every page once the fill is done.
-  assert property (fill_done |-> 32'(free_count) + owned_count == NumPages)
+  count_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fill_done || 32'(free_count) + owned_count == NumPages)
   else
     $error(
         "tev_page_alloc_sva: %0d free and %0d held of %0d pages", free_count, owned_count, NumPages
     );
 
-  assert property (32'(free_count) + owned_count <= NumPages)
+  count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count) + owned_count <= NumPages)
   else
     $error(
         "tev_page_alloc_sva: %0d free and %0d held of %0d pages", free_count, owned_count, NumPages
     );
 
-  assert property (pop == (granted && fill_done))
+  pop_on_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) pop == (granted && fill_done))
   else $error("tev_page_alloc_sva: pop does not match the grants");
 
-  assert property (push == (free_valid && free_ready))
+  push_on_free :
+  assert property (@(posedge clk) disable iff (!rst_n) push == (free_valid && free_ready))
   else $error("tev_page_alloc_sva: push does not match the frees");
 
   // NEXT TABLE
   // A read returns after exactly NextReadLatency cycles the pointer last written.
-  assert property (next_rsp_valid == read_pipe[ReadLatency-1])
+  next_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) next_rsp_valid == read_pipe[ReadLatency-1])
   else $error("tev_page_alloc_sva: next pointer response not NextReadLatency after its read");
 
-  assert property (next_rsp_valid && read_pipe_known[ReadLatency-1] |->
-                   next_rsp.next == read_pipe_next[ReadLatency-1])
+  next_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(next_rsp_valid && read_pipe_known[ReadLatency-1]) ||
+      next_rsp.next == read_pipe_next[ReadLatency-1])
   else
     $error(
         "tev_page_alloc_sva: next pointer %0d read, %0d written",
@@ -201,6 +250,25 @@ module tev_page_alloc_sva #(
         read_pipe_next[ReadLatency-1]
     );
 
+  // RESIDUE ROTATION
+  // A free-list read takes a region that holds pages. While every region holds
+  // pages, each read takes the region after the one read last, so consecutive
+  // grants cycle through the residues.
+  rotation_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !list_issue || (region_pick & region_full) != '0)
+  else $error("tev_page_alloc_sva: free list read from an empty region");
+
+  rotation_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(list_issue && picked && region_full == '1) ||
+      region_pick == {last_pick[NumRegions-2:0], last_pick[NumRegions-1]})
+  else $error("tev_page_alloc_sva: free list read out of residue order");
+
 endmodule
 
+// The formal harness instantiates the checker itself, as Yosys reads it apart from
+// the unit (and defines SYNTHESIS).
+`ifndef SYNTHESIS
 bind tev_page_alloc tev_page_alloc_sva #(.Cfg(Cfg)) u_page_alloc_sva (.*);
+`endif
