@@ -3,9 +3,10 @@ set -euo pipefail
 
 usage() {
   cat <<'EOF'
-usage: dv/run.sh [-k REGEX] [-j JOBS]
+usage: dv/run.sh [-k REGEX] [-j JOBS] [-n]
   -k REGEX  run only tests whose name matches REGEX (grep -E)
   -j JOBS   parallel builds and runs (default: nproc)
+  -n        list the tests in the order they would start, and stop
 Each line of dv/<area>/tests.list is "<name> <filelist> <top> [+plusargs]".
 Every (filelist, top) is built once into $BUILD_DIR/sim/<top>/ (BUILD_DIR=build).
 A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
@@ -14,25 +15,34 @@ state. A failing test named in dv/known_issues.list ("<name> <reason>") is
 reported as XFAIL; a listed test that passes is XPASS and fails the run.
 VERILATOR_EXTRA_FLAGS is added to every Verilator build. With COVERAGE_DIR set,
 each test writes its coverage data to COVERAGE_DIR/<name>.dat.
+Tests start longest first: the tests in LONG_TESTS, then tests with no time
+recorded in $BUILD_DIR/sim/durations (in list order), then the others by the
+time each took in its last run there. The report keeps list order.
 EOF
 }
 
 cd "$(dirname "$0")/.."
 regex='.'
 jobs=$(nproc)
-while getopts 'k:j:h' opt; do
+dry_run=0
+while getopts 'k:j:nh' opt; do
   case $opt in
     k) regex=$OPTARG ;;
     j) jobs=$OPTARG ;;
+    n) dry_run=1 ;;
     *) usage; exit 2 ;;
   esac
 done
 
 sim=${BUILD_DIR:-build}/sim
-export SIM=$sim LOGS=$sim/logs RESULTS=$sim/results
+export SIM=$sim LOGS=$sim/logs RESULTS=$sim/results TIMES=$sim/times
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-1200}
 known_list=${KNOWN_ISSUES:-dv/known_issues.list}
-mkdir -p "$LOGS" "$RESULTS"
+durations=$sim/durations
+# Tests that take several minutes each, longest first, for a build folder without
+# recorded times.
+long_tests=(${LONG_TESTS-top_target_dead_time top_target_page_eff})
+mkdir -p "$LOGS" "$RESULTS" "$TIMES"
 
 # COMPILER CACHE
 # Every testbench compiles the same Verilator runtime, and a rebuild after a small
@@ -64,8 +74,47 @@ for list in dv/*/tests.list; do
     fi
     build_of_top[$top]=$filelist
     tests+=("$name $filelist $top ${rest:-}")
-    rm -f "$RESULTS/$name"
   done <"$list"
+done
+
+# START ORDER
+declare -A recorded=() entry_of=()
+if [[ -f $durations ]]; then
+  while read -r name seconds; do
+    [[ -n ${name:-} && $seconds =~ ^[0-9]+(\.[0-9]+)?$ ]] && recorded[$name]=$seconds
+  done <"$durations"
+fi
+for entry in "${tests[@]}"; do
+  entry_of[${entry%% *}]=$entry
+done
+order=()
+for name in "${long_tests[@]}"; do
+  if [[ -n ${entry_of[$name]:-} ]]; then
+    order+=("${entry_of[$name]}")
+    unset "entry_of[$name]"
+  fi
+done
+for entry in "${tests[@]}"; do
+  name=${entry%% *}
+  [[ -n ${entry_of[$name]:-} && -z ${recorded[$name]:-} ]] && order+=("$entry")
+done
+while read -r _ name; do
+  [[ -n ${entry_of[$name]:-} ]] && order+=("${entry_of[$name]}")
+done < <(for entry in "${tests[@]}"; do
+  name=${entry%% *}
+  [[ -n ${entry_of[$name]:-} && -n ${recorded[$name]:-} ]] && echo "${recorded[$name]} $name"
+done | sort -s -k1,1gr)
+
+if ((dry_run)); then
+  for entry in "${order[@]}"; do
+    name=${entry%% *}
+    echo "$name ${recorded[$name]:--}"
+  done
+  exit 0
+fi
+
+for entry in "${tests[@]}"; do
+  rm -f "$RESULTS/${entry%% *}" "$TIMES/${entry%% *}"
 done
 
 # BUILDS
@@ -97,7 +146,7 @@ fi
 # RUNS
 # The result file holds PASS or FAIL and a short reason.
 run_one() {
-  local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason coverage=()
+  local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason coverage=() start=${EPOCHREALTIME/[.,]/} took
   shift 3
   if [[ -n ${COVERAGE_DIR:-} ]]; then
     coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$name.dat")
@@ -108,6 +157,8 @@ run_one() {
   fi
   timeout -k 10 "$TEST_TIMEOUT" "$SIM/$top/V$top" +TEST_NAME="$name" \
     +verilator+seed+1 +verilator+rand+reset+2 ${coverage[@]+"${coverage[@]}"} "$@" >"$log" 2>&1 </dev/null || rc=$?
+  took=$((${EPOCHREALTIME/[.,]/} - start))
+  printf '%d.%03d\n' $((took / 1000000)) $((took / 1000 % 1000)) >"$TIMES/$name"
   if ((rc == 124 || rc == 137)); then
     reason="timeout after ${TEST_TIMEOUT}s"
   elif ((rc == 0)) && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log"; then
@@ -126,9 +177,20 @@ run_one() {
 }
 export -f run_one
 
-if ((${#tests[@]} > 0)); then
-  printf '%s\n' "${tests[@]}" | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
+if ((${#order[@]} > 0)); then
+  printf '%s\n' "${order[@]}" | xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _
 fi
+
+# RUN TIMES
+# The times of this run replace those recorded for the same tests.
+for entry in "${tests[@]}"; do
+  name=${entry%% *}
+  read -r seconds 2>/dev/null <"$TIMES/$name" && recorded[$name]=$seconds
+done
+for name in "${!recorded[@]}"; do
+  echo "$name ${recorded[$name]}"
+done | sort >"$durations.new"
+mv "$durations.new" "$durations"
 
 # REPORT
 declare -A known=()

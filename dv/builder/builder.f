@@ -9,6 +9,8 @@ rtl/tev_bld_pack.sv
 rtl/tev_builder.sv
 rtl/tev_rdo.sv
 dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/common/tev_tb_watchdog.sv
 dv/builder/tb_bld_ref_pkg.sv
 dv/builder/tb_builder.sv
 dv/builder/tb_builder_min.sv

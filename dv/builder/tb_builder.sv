@@ -7,6 +7,7 @@ module tb_builder
 );
 
   import tb_bld_ref_pkg::*;
+  import tev_tb_report_pkg::*;
 
   function automatic tev_cfg_t bench_cfg();
     tev_cfg_t cfg;
@@ -84,6 +85,8 @@ module tb_builder
 
   tev_tb_clock u_clock (.clk(clk));
 
+  tev_tb_watchdog u_watchdog (.clk(clk));
+
 
 
   tev_builder #(
@@ -144,13 +147,7 @@ module tb_builder
   );
 
   // TEST STATE
-  string test_name;
-  string test_kind;
-  int unsigned seed;
   longint cycle;
-  longint watchdog_limit;
-  int errors;
-  string first_error;
 
   // knobs
   int gen_remaining;
@@ -290,14 +287,6 @@ module tb_builder
     return pending >= wait_cycles;
   endfunction
 
-  function automatic void fail(string reason);
-    errors++;
-    if (errors == 1) begin
-      first_error = reason;
-    end
-    $display("[%0d] ERROR %s", cycle, reason);
-  endfunction
-
   // REFERENCE FRAGMENT
   // Built from the event set and the memory contents, following the fragment format.
   function automatic void build_expected(int event_id);
@@ -354,7 +343,7 @@ module tb_builder
     words.push_back(crc_of_words(words, words.size()));
     slot_ring = event_id % Ring;
     if (exp_used[slot_ring]) begin
-      fail($sformatf("expected fragment ring overrun at event %0d", event_id));
+      error($sformatf("expected fragment ring overrun at event %0d", event_id));
     end
     exp_frag[slot_ring] = words;
     exp_used[slot_ring] = 1'b1;
@@ -505,6 +494,26 @@ module tb_builder
     );
   endfunction
 
+  // MODEL RESET
+  // Pages, slots and port models, which both resets start over.
+  function automatic void builder_side_reset();
+    pool.delete();
+    for (int page = 0; page < NumPages; page++) begin
+      page_owner[page] = -1;
+      pool.push_back(page);
+    end
+    for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
+    mec_queue.delete();
+    for (int stage = 0; stage < DescLatency; stage++) desc_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < MemLatency; stage++) mem_pipe_valid[stage] = 1'b0;
+    for (int stage = 0; stage < NextLatency; stage++) next_pipe_valid[stage] = 1'b0;
+    mem_burst_hold = 1'b0;
+    pending_desc = 0;
+    pending_next = 0;
+    pending_mem = 0;
+    reset_active_seen = 1'b0;
+  endfunction
+
   // MODEL RESET (rst_n)
   function automatic void models_reset();
     for (int event_id = 0; event_id < ev_count; event_id++) begin
@@ -513,30 +522,16 @@ module tb_builder
         exp_used[event_id%Ring] = 1'b0;
       end
     end
-    pool.delete();
-    for (int page = 0; page < NumPages; page++) begin
-      page_owner[page] = -1;
-      pool.push_back(page);
-    end
-    for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
-    mec_queue.delete();
+    builder_side_reset();
     // A fragment still queued in the readout interface is lost, also when its event
     // was already acknowledged.
     foreach (readout_order[index]) exp_used[readout_order[index]%Ring] = 1'b0;
     readout_order.delete();
     sink_words.delete();
     readouts_taken = 0;
-    builder_eofs   = 0;
-    for (int stage = 0; stage < DescLatency; stage++) desc_pipe_valid[stage] = 1'b0;
-    for (int stage = 0; stage < MemLatency; stage++) mem_pipe_valid[stage] = 1'b0;
-    for (int stage = 0; stage < NextLatency; stage++) next_pipe_valid[stage] = 1'b0;
-    mem_burst_hold = 1'b0;
+    builder_eofs = 0;
     sink_offered = 1'b0;
     quiet_after_abort = 1'b0;
-    pending_desc = 0;
-    pending_next = 0;
-    pending_mem = 0;
-    reset_active_seen = 1'b0;
   endfunction
 
   // MODEL RESET (run clear)
@@ -552,22 +547,8 @@ module tb_builder
         ev_reset_hit[event_id] = 1'b1;
       end
     end
-    pool.delete();
-    for (int page = 0; page < NumPages; page++) begin
-      page_owner[page] = -1;
-      pool.push_back(page);
-    end
-    for (int slot = 0; slot < slot_count; slot++) slot_event[slot] = -1;
-    mec_queue.delete();
+    builder_side_reset();
     builder_eofs = readouts_taken;
-    for (int stage = 0; stage < DescLatency; stage++) desc_pipe_valid[stage] = 1'b0;
-    for (int stage = 0; stage < MemLatency; stage++) mem_pipe_valid[stage] = 1'b0;
-    for (int stage = 0; stage < NextLatency; stage++) next_pipe_valid[stage] = 1'b0;
-    mem_burst_hold = 1'b0;
-    pending_desc = 0;
-    pending_next = 0;
-    pending_mem = 0;
-    reset_active_seen = 1'b0;
   endfunction
 
   // FRAGMENT CHECK
@@ -578,7 +559,7 @@ module tb_builder
     logic [31:0] expected[$];
     count = sink_words.size();
     if (readout_order.size() == 0) begin
-      fail("fragment without a readout command");
+      error("fragment without a readout command");
       return;
     end
     event_id = readout_order.pop_front();
@@ -591,51 +572,51 @@ module tb_builder
       logic [31:0] words[$];
       prefix = count - TrailerWords;
       if (!ev_reset_hit[event_id]) begin
-        fail($sformatf("event %0d aborted without a builder reset", event_id));
+        error($sformatf("event %0d aborted without a builder reset", event_id));
       end
       if (prefix > expected.size() - TrailerWords) begin
-        fail($sformatf("event %0d aborted fragment too long", event_id));
+        error($sformatf("event %0d aborted fragment too long", event_id));
         return;
       end
       for (int index = 0; index < prefix; index++) begin
         if (sink_words[index] !== expected[index]) begin
-          fail($sformatf(
-               "event %0d aborted word %0d is %08h, expected %08h",
-               event_id,
-               index,
-               sink_words[index],
-               expected[index]
-               ));
+          error($sformatf(
+                "event %0d aborted word %0d is %08h, expected %08h",
+                event_id,
+                index,
+                sink_words[index],
+                expected[index]
+                ));
           return;
         end
       end
       words = sink_words;
       if (sink_words[count-3] !== {TrailerMarker, 7'h00, 1'b1, 16'(count)}) begin
-        fail($sformatf("event %0d abort T0 %08h", event_id, sink_words[count-3]));
+        error($sformatf("event %0d abort T0 %08h", event_id, sink_words[count-3]));
       end
       if (sink_words[count-2] !== 32'h0) begin
-        fail($sformatf("event %0d abort T1 %08h, expected zero", event_id, sink_words[count-2]));
+        error($sformatf("event %0d abort T1 %08h, expected zero", event_id, sink_words[count-2]));
       end
       if (sink_words[count-1] !== crc_of_words(words, count - 1)) begin
-        fail($sformatf("event %0d abort fragment CRC %08h", event_id, sink_words[count-1]));
+        error($sformatf("event %0d abort fragment CRC %08h", event_id, sink_words[count-1]));
       end
       fragments_aborted++;
       $display("[%0d] event %0d aborted after %0d of %0d words", cycle, event_id, prefix,
                expected.size() - TrailerWords);
     end else begin
       if (count != expected.size()) begin
-        fail($sformatf(
-             "event %0d fragment has %0d words, expected %0d", event_id, count, expected.size()));
+        error($sformatf(
+              "event %0d fragment has %0d words, expected %0d", event_id, count, expected.size()));
       end
       for (int index = 0; index < count && index < expected.size(); index++) begin
         if (sink_words[index] !== expected[index]) begin
-          fail($sformatf(
-               "event %0d word %0d is %08h, expected %08h",
-               event_id,
-               index,
-               sink_words[index],
-               expected[index]
-               ));
+          error($sformatf(
+                "event %0d word %0d is %08h, expected %08h",
+                event_id,
+                index,
+                sink_words[index],
+                expected[index]
+                ));
           break;
         end
       end
@@ -658,18 +639,18 @@ module tb_builder
       int event_id;
       event_id = mec_queue.pop_front();
       if (event_id != -1 && ev_state[event_id] != EvCreated) begin
-        fail($sformatf("event %0d taken twice", event_id));
+        error($sformatf("event %0d taken twice", event_id));
       end
-      if (cmd.slot != slot_t'(ev_slot[event_id])) fail("command slot changed");
-      if (reset_active) fail("command taken during a builder reset");
+      if (cmd.slot != slot_t'(ev_slot[event_id])) error("command slot changed");
+      if (reset_active) error("command taken during a builder reset");
       ev_state[event_id] = EvTaken;
       ev_take_cycle[event_id] = cycle;
       if (ev_op[event_id] == OpReadout) begin
         // a readout is taken only once the previous fragment is closed
         if (builder_eofs != readouts_taken) begin
-          fail($sformatf(
-               "readout %0d taken with %0d fragments open", event_id, readouts_taken - builder_eofs
-               ));
+          error($sformatf(
+                "readout %0d taken with %0d fragments open", event_id, readouts_taken - builder_eofs
+                ));
         end
         readouts_taken++;
         readout_order.push_back(event_id);
@@ -695,27 +676,27 @@ module tb_builder
       int event_id;
       event_id = slot_event[ack.slot];
       if (event_id < 0 || ev_state[event_id] != EvTaken) begin
-        fail($sformatf("acknowledge of slot %0d without a command", ack.slot));
+        error($sformatf("acknowledge of slot %0d without a command", ack.slot));
       end else begin
         if (ev_pages_freed[event_id] != ev_pages_total[event_id]) begin
-          fail($sformatf(
-               "event %0d acknowledged with %0d of %0d pages returned",
-               event_id,
-               ev_pages_freed[event_id],
-               ev_pages_total[event_id]
-               ));
+          error($sformatf(
+                "event %0d acknowledged with %0d of %0d pages returned",
+                event_id,
+                ev_pages_freed[event_id],
+                ev_pages_total[event_id]
+                ));
         end
         if (ev_op[event_id] == OpDiscard) begin
-          if (ev_lines_read[event_id] != 0) fail($sformatf("discard %0d read lines", event_id));
+          if (ev_lines_read[event_id] != 0) error($sformatf("discard %0d read lines", event_id));
           discard_ack_order.push_back(event_id);
         end else begin
           if (!ev_reset_hit[event_id] && ev_lines_read[event_id] != ev_lines_total[event_id]) begin
-            fail($sformatf(
-                 "readout %0d read %0d of %0d lines",
-                 event_id,
-                 ev_lines_read[event_id],
-                 ev_lines_total[event_id]
-                 ));
+            error($sformatf(
+                  "readout %0d read %0d of %0d lines",
+                  event_id,
+                  ev_lines_read[event_id],
+                  ev_lines_total[event_id]
+                  ));
           end
           readout_ack_order.push_back(event_id);
         end
@@ -737,14 +718,14 @@ module tb_builder
         $display("[%0d] builder reset took %0d cycles with %0d pages, bound %0d", cycle, duration,
                  reset_pages, bound);
         if (duration > bound) begin
-          fail($sformatf("builder reset took %0d cycles with %0d pages", duration, reset_pages));
+          error($sformatf("builder reset took %0d cycles with %0d pages", duration, reset_pages));
         end
       end
       for (int slot = 0; slot < slot_count; slot++) begin
         if (slot_event[slot] >= 0 && ev_state[slot_event[slot]] == EvTaken &&
             ev_reset_hit[slot_event[slot]]) begin
-          fail($sformatf(
-               "event %0d not acknowledged by the end of the builder reset", slot_event[slot]));
+          error($sformatf(
+                "event %0d not acknowledged by the end of the builder reset", slot_event[slot]));
         end
       end
     end
@@ -759,7 +740,7 @@ module tb_builder
     desc_pipe_data[0]  = '0;
     if (desc_rd_valid && desc_rd_ready) begin
       if (slot_event[desc_rd.slot] < 0)
-        fail($sformatf("descriptor read of free slot %0d", desc_rd.slot));
+        error($sformatf("descriptor read of free slot %0d", desc_rd.slot));
       if (desc_rd.group == 0) begin
         desc_pipe_data[0].rows = pack_trig_rec(store_rec[desc_rd.slot]);
       end else if (desc_rd.group <= 4) begin
@@ -768,7 +749,7 @@ module tb_builder
               pack_sec_desc(store_desc[desc_rd.slot][3*(int'(desc_rd.group)-1)+row]);
         end
       end else begin
-        fail($sformatf("descriptor read of group %0d", desc_rd.group));
+        error($sformatf("descriptor read of group %0d", desc_rd.group));
       end
     end
     // As at the macros, the rows change one cycle before the response is valid and
@@ -793,12 +774,12 @@ module tb_builder
       page = int'(mem_rd.page);
       event_id = page_owner[page];
       if (event_id < 0) begin
-        fail($sformatf("line read from free page %0d", page));
+        error($sformatf("line read from free page %0d", page));
       end else if (ev_state[event_id] != EvTaken || ev_op[event_id] != OpReadout) begin
-        fail($sformatf("line read from page %0d of event %0d not in readout", page, event_id));
+        error($sformatf("line read from page %0d of event %0d not in readout", page, event_id));
       end else if (int'(mem_rd.line) != page_lines_read[page] ||
                    page_lines_read[page] >= page_lines[page]) begin
-        fail($sformatf("line %0d of page %0d read out of order", mem_rd.line, page));
+        error($sformatf("line %0d of page %0d read out of order", mem_rd.line, page));
       end else begin
         page_lines_read[page]++;
         ev_lines_read[event_id]++;
@@ -827,9 +808,9 @@ module tb_builder
       page = int'(next_rd.page);
       event_id = page_owner[page];
       if (event_id < 0 || ev_state[event_id] != EvTaken) begin
-        fail($sformatf("next read of page %0d not owned by a running command", page));
+        error($sformatf("next read of page %0d not owned by a running command", page));
       end else if (page_index[page] >= ev_npages[event_id][page_link[page]] - 1) begin
-        fail($sformatf("next read of last page %0d", page));
+        error($sformatf("next read of last page %0d", page));
       end
       next_pipe_data[0].next = next_table[next_rd.page];
     end
@@ -846,19 +827,19 @@ module tb_builder
       page = int'(free_page);
       event_id = page_owner[page];
       if (event_id < 0) begin
-        fail($sformatf("page %0d returned twice", page));
+        error($sformatf("page %0d returned twice", page));
       end else begin
         if (ev_state[event_id] != EvTaken) begin
-          fail($sformatf("page %0d of event %0d returned outside its command", page, event_id));
+          error($sformatf("page %0d of event %0d returned outside its command", page, event_id));
         end
         if (ev_op[event_id] == OpReadout && !ev_reset_hit[event_id] &&
             page_lines_read[page] != page_lines[page]) begin
-          fail($sformatf(
-               "page %0d returned after %0d of %0d lines",
-               page,
-               page_lines_read[page],
-               page_lines[page]
-               ));
+          error($sformatf(
+                "page %0d returned after %0d of %0d lines",
+                page,
+                page_lines_read[page],
+                page_lines[page]
+                ));
         end
         page_owner[page] = -1;
         ev_pages_freed[event_id]++;
@@ -878,10 +859,10 @@ module tb_builder
         util_last = cycle;
       end
       if (rdo_word.first && pause && !sink_offered) begin
-        fail("fragment started while pause was high");
+        error("fragment started while pause was high");
       end
       if (rdo_word.first != (sink_words.size() == 0)) begin
-        fail("first flag out of place");
+        error("first flag out of place");
       end
       sink_words.push_back(rdo_word.data);
       if (rdo_word.last) begin
@@ -894,7 +875,7 @@ module tb_builder
     end
     if (!reset_active) quiet_after_abort = 1'b0;
     if (quiet_after_abort && rdo_valid && !(rdo_word.last && rdo_ready)) begin
-      fail("readout valid after the abort trailer during the builder reset");
+      error("readout valid after the abort trailer during the builder reset");
     end
     sink_offered = rdo_valid && !rdo_ready;
     rdo_ready <= !sink_hold && chance(ready_sink_pct);
@@ -942,20 +923,20 @@ module tb_builder
     if (!rst_n) begin
       if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
           out_valid || rdo_valid || reset_active) begin
-        fail($sformatf(
-             "a port is active during rst_n %b",
-             {
-               desc_rd_valid,
-               mem_rd_valid,
-               next_rd_valid,
-               free_valid,
-               ack_valid,
-               out_valid,
-               rdo_valid,
-               reset_active,
-               bld_rst_n
-             }
-             ));
+        error($sformatf(
+              "a port is active during rst_n %b",
+              {
+                desc_rd_valid,
+                mem_rd_valid,
+                next_rd_valid,
+                free_valid,
+                ack_valid,
+                out_valid,
+                rdo_valid,
+                reset_active,
+                bld_rst_n
+              }
+              ));
       end
       models_reset();
       desc_rsp_valid <= 1'b0;
@@ -965,7 +946,7 @@ module tb_builder
     end else if (!core_rst_n) begin
       if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
           out_valid || out_abort || reset_active) begin
-        fail("a builder port is active during the run clear");
+        error("a builder port is active during the run clear");
       end
       models_core_reset();
       model_step();
@@ -974,10 +955,6 @@ module tb_builder
       next_rsp_valid <= 1'b0;
     end else begin
       model_step();
-    end
-    if (cycle > watchdog_limit) begin
-      fail($sformatf("watchdog after %0d cycles", cycle));
-      finish_test();
     end
   end
 
@@ -1054,25 +1031,15 @@ module tb_builder
     ready_sink_pct = percent;
   endfunction
 
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("FAIL %s: %s", test_name, first_error);
-      $fatal(1, "FAIL %s", test_name);
-    end
-  endtask
-
   // final bookkeeping: every page back, nothing pending
   task automatic final_checks();
     if (pool.size() != NumPages) begin
-      fail($sformatf("%0d of %0d pages returned", pool.size(), NumPages));
+      error($sformatf("%0d of %0d pages returned", pool.size(), NumPages));
     end
     for (int ring_index = 0; ring_index < Ring; ring_index++) begin
-      if (exp_used[ring_index]) fail("expected fragment never received");
+      if (exp_used[ring_index]) error("expected fragment never received");
     end
-    if (!bld_idle || !rdo_idle) fail("builder or readout not idle at the end");
+    if (!bld_idle || !rdo_idle) error("builder or readout not idle at the end");
     $display("events %0d, fragments %0d, aborted %0d, with CRC mismatch %0d, acks %0d", ev_count,
              fragments_ok, fragments_aborted, fragments_mismatch, acked_count);
   endtask
@@ -1084,7 +1051,7 @@ module tb_builder
     @(negedge clk);
     void'(create_event(OpReadout, '1, lens, 1'b0));
     wait_done();
-    if (fragments_ok != 1) fail("single fragment not received");
+    if (fragments_ok != 1) error("single fragment not received");
   endtask
 
   task automatic run_odd_zero();
@@ -1106,7 +1073,7 @@ module tb_builder
       do @(negedge clk); while (create_event(OpReadout, mask, lens, 1'b0) < 0);
     end
     wait_done();
-    if (fragments_ok != 12) fail("not every fragment received");
+    if (fragments_ok != 12) error("not every fragment received");
   endtask
 
   task automatic run_utilization();
@@ -1121,8 +1088,8 @@ module tb_builder
     utilization = real'(util_words) / real'(util_last - util_first + 1);
     $display("utilization %0.3f%% (%0d words in %0d cycles)", 100.0 * utilization, util_words,
              util_last - util_first + 1);
-    if (fragments_ok != 40) fail("not every fragment received");
-    if (utilization < 0.99) fail($sformatf("utilization %0.3f%% below 99%%", 100.0 * utilization));
+    if (fragments_ok != 40) error("not every fragment received");
+    if (utilization < 0.99) error($sformatf("utilization %0.3f%% below 99%%", 100.0 * utilization));
   endtask
 
   task automatic run_backpressure();
@@ -1142,7 +1109,7 @@ module tb_builder
     pause_off_max  = 4000;
     wait_done();
     $display("pause high in %0d cycles", pause_cycles);
-    if (pause_cycles < 5000) fail("pause never held for several event times");
+    if (pause_cycles < 5000) error("pause never held for several event times");
   endtask
 
   task automatic run_discard_behind();
@@ -1159,11 +1126,11 @@ module tb_builder
     end
     wait_done();
     if (discard_ack_order.size() != 3 || readout_ack_order.size() != 1) begin
-      fail("acknowledges missing");
+      error("acknowledges missing");
     end else begin
       foreach (discards[index]) begin
         if (ev_ack_cycle[discards[index]] >= ev_ack_cycle[readout_id]) begin
-          fail($sformatf("discard %0d did not finish before the readout", discards[index]));
+          error($sformatf("discard %0d did not finish before the readout", discards[index]));
         end
       end
     end
@@ -1177,7 +1144,7 @@ module tb_builder
     random_ports(80);
     wait_done();
     if (fragments_mismatch != 10) begin
-      fail($sformatf("%0d of 10 fragments flagged a CRC mismatch", fragments_mismatch));
+      error($sformatf("%0d of 10 fragments flagged a CRC mismatch", fragments_mismatch));
     end
   endtask
 
@@ -1197,7 +1164,7 @@ module tb_builder
       wait_reset_end();
     end
     wait_done();
-    if (fragments_aborted == 0) fail("no fragment was cut by a builder reset");
+    if (fragments_aborted == 0) error("no fragment was cut by a builder reset");
   endtask
 
   // Builder reset with commands queued behind the fragment, or with a discard walk
@@ -1227,7 +1194,7 @@ module tb_builder
         do @(negedge clk); while (ev_state[streaming_id] != EvTaken);
         wait_cycles(30 + urand(100));
         foreach (behind[index]) begin
-          if (ev_state[behind[index]] != EvCreated) fail("command behind the fragment taken");
+          if (ev_state[behind[index]] != EvCreated) error("command behind the fragment taken");
         end
       end else begin
         // a long discard walk runs when the reset arrives
@@ -1236,17 +1203,17 @@ module tb_builder
         mec_gate = 1'b0;
         do @(negedge clk); while (ev_state[behind[0]] != EvTaken);
         wait_cycles(2 + urand(20));
-        if (ev_state[behind[0]] != EvTaken) fail("discard walk ended before the reset");
+        if (ev_state[behind[0]] != EvTaken) error("discard walk ended before the reset");
       end
       builder_reset();
       wait_reset_end();
-      if (round >= 3 && ev_state[behind[0]] != EvDone) fail("discard walk not finished first");
+      if (round >= 3 && ev_state[behind[0]] != EvDone) error("discard walk not finished first");
       wait_done();
       foreach (behind[index]) begin
-        if (ev_reset_hit[behind[index]] && round < 3) fail("reset hit a queued command");
+        if (ev_reset_hit[behind[index]] && round < 3) error("reset hit a queued command");
       end
     end
-    if (fragments_aborted < 3) fail("fragments not cut by the builder reset");
+    if (fragments_aborted < 3) error("fragments not cut by the builder reset");
   endtask
 
   // Line fetch has read all of event k, the DAQ stalls, event k+1 is queued.
@@ -1264,16 +1231,16 @@ module tb_builder
       while (ev_state[first_id] != EvTaken || ev_lines_read[first_id] != ev_lines_total[first_id]);
       sink_hold = 1'b1;
       wait_cycles(40 + 10 * round);
-      if (ev_state[second_id] != EvCreated) fail("second readout taken before the first closed");
+      if (ev_state[second_id] != EvCreated) error("second readout taken before the first closed");
       builder_reset();
       wait_cycles(20);
       sink_hold = 1'b0;
       wait_reset_end();
       wait_done();
-      if (!ev_reset_hit[first_id] || ev_reset_hit[second_id]) fail("reset hit the wrong event");
+      if (!ev_reset_hit[first_id] || ev_reset_hit[second_id]) error("reset hit the wrong event");
     end
-    if (fragments_aborted != 4) fail($sformatf("%0d of 4 fragments aborted", fragments_aborted));
-    if (fragments_ok != 4) fail("readouts behind the reset not sent");
+    if (fragments_aborted != 4) error($sformatf("%0d of 4 fragments aborted", fragments_aborted));
+    if (fragments_ok != 4) error("readouts behind the reset not sent");
   endtask
 
   // A command arrives in the first cycle after the builder leaves reset. The reset
@@ -1299,11 +1266,11 @@ module tb_builder
       if (round == 2 || round == 3) begin
         // offered so that it first shows in the first cycle after the reset
         wait_cycles(idle_reset_edges - 1);
-        if (!reset_active) fail("idle builder reset shorter than in round 0");
+        if (!reset_active) error("idle builder reset shorter than in round 0");
         event_id = create_event(op, '1, lens, 1'b0);
         mec_gate = 1'b0;
         @(negedge clk);
-        if (reset_active) fail("idle builder reset longer than in round 0");
+        if (reset_active) error("idle builder reset longer than in round 0");
         reset_end_cycle = cycle;
       end else begin
         // offered during the reset
@@ -1317,9 +1284,9 @@ module tb_builder
       end
       wait_done();
       if (op == OpDiscard && ev_take_cycle[event_id] != reset_end_cycle + 1) begin
-        fail($sformatf(
-             "discard taken %0d cycles after the reset", ev_take_cycle[event_id] - reset_end_cycle
-             ));
+        error($sformatf(
+              "discard taken %0d cycles after the reset", ev_take_cycle[event_id] - reset_end_cycle
+              ));
       end
     end
   endtask
@@ -1351,13 +1318,13 @@ module tb_builder
       release_cycle = cycle;
       event_id = ev_count - 1;
       gen_force_op = -1;
-      if (ev_state[event_id] != EvCreated) fail("no command waiting after rst_n");
+      if (ev_state[event_id] != EvCreated) error("no command waiting after rst_n");
       wait_cycles(2);
       if (ev_op[event_id] == OpDiscard && ev_take_cycle[event_id] != release_cycle + 1) begin
-        fail("discard not taken in the first cycle after rst_n");
+        error("discard not taken in the first cycle after rst_n");
       end
       if (ev_op[event_id] == OpReadout && ev_state[event_id] != EvCreated) begin
-        fail("readout taken before its record was read");
+        error("readout taken before its record was read");
       end
     end
     gen_remaining = 10;
@@ -1397,7 +1364,7 @@ module tb_builder
     gen_remaining = 10;
     wait_done();
     if (races != 8)
-      fail($sformatf("rst_n fell with an acknowledge pending in %0d of 8 rounds", races));
+      error($sformatf("rst_n fell with an acknowledge pending in %0d of 8 rounds", races));
   endtask
 
   // Builder reset while the DAQ holds rdo_ready low, or pause high, with a discard
@@ -1427,7 +1394,7 @@ module tb_builder
       for (int link = 0; link < link_count; link++) lens[link] = urand(200);
       behind_id = create_event(OpReadout, link_mask_t'($urandom()), lens, 1'b0);
       if (cut_id < 0 || discard_id < 0 || behind_id < 0) begin
-        fail("events not created");
+        error("events not created");
         return;
       end
       do @(negedge clk); while (ev_state[cut_id] != EvTaken);
@@ -1438,39 +1405,40 @@ module tb_builder
       end
       do @(negedge clk); while (ev_state[discard_id] != EvTaken);
       wait_cycles(100 + urand(400));
-      if (ev_state[discard_id] != EvTaken) fail("discard walk ended before the reset");
-      if (!out_valid || out_ready) fail("builder not held by the readout interface");
+      if (ev_state[discard_id] != EvTaken) error("discard walk ended before the reset");
+      if (!out_valid || out_ready) error("builder not held by the readout interface");
       if (use_pause && fsm_rdo != 4'd9) begin
-        fail($sformatf("readout state %0d, expected 9 (open, first word held)", fsm_rdo));
+        error($sformatf("readout state %0d, expected 9 (open, first word held)", fsm_rdo));
       end
       if (!use_pause && fsm_pack != 4'd1 && fsm_pack != 4'd2) begin
-        fail($sformatf("packer state %0d, expected 1 or 2 (header or section)", fsm_pack));
+        error($sformatf("packer state %0d, expected 1 or 2 (header or section)", fsm_pack));
       end
       builder_reset();
       wait_reset_end();
       if (ev_state[cut_id] != EvDone || ev_state[discard_id] != EvDone) begin
-        fail("builder reset ended before its acknowledges");
+        error("builder reset ended before its acknowledges");
       end
-      if (ev_state[behind_id] != EvCreated) fail("readout behind the reset taken");
+      if (ev_state[behind_id] != EvCreated) error("readout behind the reset taken");
       if (fsm_fetch != 4'd0 || fsm_lines != 4'd0 || fsm_pack != 4'd0) begin
-        fail($sformatf("builder states %0d %0d %0d after the reset", fsm_fetch, fsm_lines, fsm_pack
-             ));
+        error($sformatf("builder states %0d %0d %0d after the reset", fsm_fetch, fsm_lines, fsm_pack
+              ));
       end
       if (use_pause && fsm_rdo != 4'd10) begin
-        fail($sformatf("readout state %0d, expected 10 (abort trailer, first word held)", fsm_rdo));
+        error($sformatf("readout state %0d, expected 10 (abort trailer, first word held)", fsm_rdo
+              ));
       end
       // the DAQ still holds the stream
       wait_cycles(200);
-      if (fragments_aborted != aborted_before) fail("abort trailer sent while the DAQ held it");
+      if (fragments_aborted != aborted_before) error("abort trailer sent while the DAQ held it");
       if (use_pause) begin
-        if (sink_words.size() != 0) fail("words sent during pause");
+        if (sink_words.size() != 0) error("words sent during pause");
         pause_hold = 1'b0;
       end else begin
         sink_hold = 1'b0;
       end
       wait_done();
-      if (fragments_aborted != aborted_before + 1) fail("cut fragment not closed");
-      if (fragments_ok != ok_before + 1) fail("readout behind the reset not sent");
+      if (fragments_aborted != aborted_before + 1) error("cut fragment not closed");
+      if (fragments_ok != ok_before + 1) error("readout behind the reset not sent");
     end
     $display("longest builder reset %0d cycles", reset_longest);
   endtask
@@ -1509,7 +1477,7 @@ module tb_builder
     end
     wait_done();
     $display("fragments cut by a run clear %0d", fragments_aborted);
-    if (fragments_aborted == 0) fail("no fragment was cut by a run clear");
+    if (fragments_aborted == 0) error("no fragment was cut by a run clear");
   endtask
 
   task automatic run_random();
@@ -1536,18 +1504,13 @@ module tb_builder
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_kind)) test_kind = "single";
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"builder_", test_kind};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("single", "builder_");
     $display("readout FIFO %0d words, read-data FIFO %0d lines", Cfg.OutFifoDepth,
              Cfg.ReadDataDepth);
     cycle             = 0;
-    errors            = 0;
     link_count        = NumLinks;
     header_link_count = MaxLinks;
     slot_count        = NumSlots;
-    watchdog_limit    = 2_000_000;
     default_knobs();
     ev_count = 0;
     acked_count = 0;
@@ -1590,7 +1553,7 @@ module tb_builder
     rst_n = 1'b1;
     bld_rst_n = 1'b1;
 
-    case (test_kind)
+    case (test)
       "single": run_single();
       "odd_zero": run_odd_zero();
       "utilization": run_utilization();
@@ -1607,7 +1570,7 @@ module tb_builder
       "reset_stall_ready": run_reset_stall(1'b0);
       "reset_stall_pause": run_reset_stall(1'b1);
       "run_clear": run_run_clear();
-      default: fail($sformatf("unknown test %s", test_kind));
+      default: error($sformatf("unknown test %s", test));
     endcase
     final_checks();
     finish_test();

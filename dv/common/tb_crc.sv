@@ -1,29 +1,20 @@
 module tb_crc;
   import tev_crc_pkg::*;
+  import tev_tb_report_pkg::*;
 
   // Expected values are zlib.crc32 of the little-endian byte stream of the words.
   localparam logic [31:0] CheckValue = 32'hCBF4_3926;  // "123456789"
+  localparam logic [31:0] CheckState = ~CheckValue;
   localparam logic [31:0] SectionCrc = 32'hA01A_E709;  // 0001 BEEF 1234 2000 2000
   localparam logic [31:0] Words32Crc = 32'hD6A1_84EC;  // DEADBEEF 0 FFFFFFFF 12345678
   localparam logic [31:0] Lcg16Crc = 32'h8EBB_3C84;  // 64 LCG words, then 2000 2000
   localparam logic [31:0] Lcg32Crc = 32'hE9C1_6431;  // 32 LCG words
 
-  string test_name;
-  int errors;
-
-  task automatic check(string what, logic [31:0] actual, logic [31:0] expected);
-    if (actual !== expected) begin
-      $display("%s: got %08h, expected %08h", what, actual, expected);
-      errors++;
-    end
-  endtask
-
   initial begin
     logic [31:0] crc;
     logic [31:0] lcg;
 
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "crc32_vectors";
-    errors = 0;
+    start("", "crc32_vectors");
 
     // EMPTY STREAM
     check("empty", crc32_final(crc32_init()), 32'h0000_0000);
@@ -35,7 +26,7 @@ module tb_crc;
     crc = crc32_update16(crc, 16'h3635);
     crc = crc32_update16(crc, 16'h3837);
     crc = crc32_update8(crc, 8'h39);
-    check("check string state", crc, ~CheckValue);
+    check("check string state", crc, CheckState);
     check("check string", crc32_final(crc), CheckValue);
 
     // SECTION WITH END WORDS
@@ -75,12 +66,7 @@ module tb_crc;
     end
     check("lcg32", crc32_final(crc), Lcg32Crc);
 
-    if (errors != 0) begin
-      $display("FAIL %s: %0d mismatches", test_name, errors);
-      $fatal(1);
-    end
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,14 +1,14 @@
 module tb_fifo;
 
-  localparam int unsigned WatchdogCycles = 100_000;
+  import tev_tb_report_pkg::*;
 
-  logic              clk;
-  logic              rst_n;
-  logic        [2:0] done;
-  string             test_name;
-  int unsigned       seed;
+  logic       clk;
+  logic       rst_n;
+  logic [2:0] done;
 
   tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_watchdog #(.Cycles(100_000)) u_watchdog (.clk(clk));
 
   // LANES
   tb_fifo_lane #(
@@ -39,9 +39,7 @@ module tb_fifo;
   // One reset is applied in mid-traffic. Traffic starts in the first cycle after
   // each reset ends.
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "fifo";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("", "fifo");
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -53,15 +51,7 @@ module tb_fifo;
 
     wait (&done);
     @(negedge clk);
-    $display("PASS %s", test_name);
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $display("FAIL %s: watchdog expired, done %b", test_name, done);
-    $fatal(1);
+    finish_test();
   end
 
 endmodule

@@ -7,6 +7,8 @@ module tb_fifo_lane #(
     output logic done
 );
 
+  import tev_tb_report_pkg::*;
+
   typedef struct packed {
     logic [3:0]  tag;
     logic [15:0] value;
@@ -43,16 +45,10 @@ module tb_fifo_lane #(
   int unsigned full_cycles;
   int unsigned cycle;
   logic        in_taken;
-  string       test_name;
 
-  initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "fifo";
-  end
-
-  task automatic fail(string reason);
-    $display("FAIL %s: depth %0d, cycle %0d: %s", test_name, Depth, cycle, reason);
-    $fatal(1);
-  endtask
+  function automatic void lane_fail(string reason);
+    fail($sformatf("depth %0d, cycle %0d: %s", Depth, cycle, reason));
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -61,13 +57,14 @@ module tb_fifo_lane #(
       in_taken <= 1'b0;
     end else begin
       cycle <= cycle + 1;
-      if (int'(level) != model.size()) fail($sformatf("level %0d, model %0d", level, model.size()));
-      if (in_ready != (model.size() < Depth)) fail("in_ready wrong");
-      if (out_valid != (model.size() > 0)) fail("out_valid wrong");
+      if (int'(level) != model.size())
+        lane_fail($sformatf("level %0d, model %0d", level, model.size()));
+      if (in_ready != (model.size() < Depth)) lane_fail("in_ready wrong");
+      if (out_valid != (model.size() > 0)) lane_fail("out_valid wrong");
       if (model.size() == Depth) full_cycles++;
       if (out_valid && out_ready) begin
         if (out_data !== model[0]) begin
-          fail($sformatf("data %h, expected %h", out_data, model[0]));
+          lane_fail($sformatf("data %h, expected %h", out_data, model[0]));
         end
         void'(model.pop_front());
         popped++;

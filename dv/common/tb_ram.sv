@@ -1,5 +1,7 @@
 module tb_ram;
 
+  import tev_tb_report_pkg::*;
+
   localparam int unsigned SpWords = 64;
   localparam int unsigned SpWidth = 16;
   localparam int unsigned TpWords = 32;
@@ -7,8 +9,6 @@ module tb_ram;
   localparam int unsigned Cycles = 20_000;
 
   logic                              clk;
-  string                             test_name;
-  int unsigned                       seed;
   int unsigned                       cycle;
 
   // SINGLE PORT
@@ -35,6 +35,8 @@ module tb_ram;
 
   tev_tb_clock u_clock (.clk(clk));
 
+  tev_tb_watchdog #(.Cycles(2 * Cycles)) u_watchdog (.clk(clk));
+
   tev_ram_sp #(
       .Words(SpWords),
       .Width(SpWidth)
@@ -60,11 +62,6 @@ module tb_ram;
       .wr_addr(tp_wr_addr),
       .wr_data(tp_wr_data)
   );
-
-  task automatic fail(string reason);
-    $display("FAIL %s: cycle %0d: %s", test_name, cycle, reason);
-    $fatal(1);
-  endtask
 
   // MODELS AND CHECKS
   // Read data holds until the next read. A read that meets a write of the same
@@ -95,9 +92,7 @@ module tb_ram;
   // STIMULUS
   // Every word is written once with a full mask before random traffic starts.
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "ram";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("", "ram");
     cycle = 0;
     sp_known = 1'b0;
     tp_known = 1'b0;
@@ -130,14 +125,7 @@ module tb_ram;
     end
 
     @(negedge clk);
-    $display("PASS %s", test_name);
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    repeat (2 * Cycles) @(posedge clk);
-    fail("watchdog expired");
+    finish_test();
   end
 
 endmodule

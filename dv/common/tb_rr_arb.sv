@@ -1,5 +1,7 @@
 module tb_rr_arb;
 
+  import tev_tb_report_pkg::*;
+
   localparam int unsigned N = 5;
   localparam int unsigned Cycles = 5000;
 
@@ -8,12 +10,12 @@ module tb_rr_arb;
   logic        [N-1:0] req;
   logic                advance;
   logic        [N-1:0] grant;
-  string               test_name;
-  int unsigned         seed;
   int unsigned         cycle;
-  int unsigned         grants    [N];
+  int unsigned         grants  [N];
 
   tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_watchdog #(.Cycles(2 * Cycles)) u_watchdog (.clk(clk));
 
   tev_rr_arb #(
       .N(N)
@@ -24,11 +26,6 @@ module tb_rr_arb;
       .advance(advance),
       .grant  (grant)
   );
-
-  task automatic fail(string reason);
-    $display("FAIL %s: cycle %0d: %s", test_name, cycle, reason);
-    $fatal(1);
-  endtask
 
   // MODEL
   // The requester after the last accepted grant comes first.
@@ -62,9 +59,7 @@ module tb_rr_arb;
   // STIMULUS
   // Dense, sparse and all-on request phases, with grants not always accepted.
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "rr_arb";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("", "rr_arb");
     cycle = 0;
     next_first = 0;
     req = '0;
@@ -87,14 +82,7 @@ module tb_rr_arb;
     for (int unsigned index = 0; index < N; index++) begin
       if (grants[index] < Cycles / (4 * N)) fail($sformatf("requester %0d starved", index));
     end
-    $display("PASS %s", test_name);
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    repeat (2 * Cycles) @(posedge clk);
-    fail("watchdog expired");
+    finish_test();
   end
 
 endmodule

@@ -2,6 +2,7 @@
 module tb_ctrl;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int NumLinks = Cfg.NumLinks;
@@ -47,6 +48,8 @@ module tb_ctrl;
   bld_ack_t                        ack = '0;
 
   tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_watchdog #(.Cycles(400_000)) u_watchdog (.clk(clk));
 
   tev_ctrl #(
       .Cfg(Cfg)
@@ -113,11 +116,7 @@ module tb_ctrl;
   );
 
   // TEST STATE
-  string       test_name;
-  string       test;
-  int unsigned seed;
   longint      cycle;
-  longint      watchdog_limit;
   bunch_time_t tb_now;
   longint      bunches;  // bunch count that does not wrap
   int          free_init;
@@ -135,11 +134,6 @@ module tb_ctrl;
   int          cmd_ready_pct;
   int          bld_delay_max;
 
-  task automatic fail(input string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1, "%s", reason);
-  endtask
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tb_now <= '0;
     else if (bc_strobe) tb_now <= tb_now + 1'b1;
@@ -147,10 +141,7 @@ module tb_ctrl;
 
   always @(posedge clk) if (bc_strobe) bunches <= bunches + 1;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > watchdog_limit) fail($sformatf("watchdog after %0d cycles", cycle));
-  end
+  always @(posedge clk) cycle <= cycle + 1;
 
   // LINK, PAGE, DESCRIPTOR-STORE AND BUILDER MODELS
   typedef struct {
@@ -194,11 +185,7 @@ module tb_ctrl;
     return (int'(ctl.cap[l]) + WordsPerPage - 1) / WordsPerPage;
   endfunction
 
-  function automatic bit chance(int pct);
-    return ($urandom % 100) < pct;
-  endfunction
-
-  function automatic int pick(int max);
+  function automatic int pick_up_to(int max);
     return (max <= 0) ? 0 : int'($urandom % (max + 1));
   endfunction
 
@@ -241,17 +228,17 @@ module tb_ctrl;
         sec_done_valid[l] = 0;
         if (link_exp[l].valid) begin
           if (adv_wait[l] < 0) begin
-            adv_wait[l] = (l == slow_link && chance(20)) ? pick(slow_delay_max) :
-                pick(adv_delay_max);
+            adv_wait[l] = (l == slow_link && chance(20)) ? pick_up_to(slow_delay_max) :
+                pick_up_to(adv_delay_max);
           end
           if (adv_wait[l] == 0) begin
             close_t job;
             int claim;
             claim = link_exp[l].enabled ? claim_of_link(l) : 0;
             job.slot = int'(link_exp[l].slot);
-            job.pops = pick(pages_unused ? 0 : claim);
+            job.pops = pick_up_to(pages_unused ? 0 : claim);
             job.ret = claim - job.pops;
-            job.delay = pick(close_delay_max);
+            job.delay = pick_up_to(close_delay_max);
             slot_pages[job.slot] += job.pops;
             close_q[l].push_back(job);
             link_adv[l] = 1;
@@ -333,7 +320,7 @@ module tb_ctrl;
         job.slot = int'(cmd.slot);
         job.discard = cmd.op == BLD_DISCARD;
         job.pages = slot_pages[cmd.slot];
-        job.delay = pick(bld_delay_max);
+        job.delay = pick_up_to(bld_delay_max);
         slot_pages[cmd.slot] = 0;
         jobs.push_back(job);
         entry.discard = job.discard;
@@ -649,6 +636,13 @@ module tb_ctrl;
     idle(1);
   endtask
 
+  // Every message drained without a violation, then the commands of the step
+  task automatic drain_and_check(input string step, input cmd_exp_t want[$]);
+    drain(4000);
+    check_viols(step, '{});
+    check_cmds(step, want);
+  endtask
+
   task automatic expect_busy(input string step, input bit want, input int cause);
     if (busy !== want) fail($sformatf("%s: busy %0b, expected %0b", step, busy, want));
     if (cause >= 0 && busy_causes[cause] !== want) begin
@@ -797,9 +791,7 @@ module tb_ctrl;
     send_at(TRIG_L1A, 2, t[2], 8);
     send_at(TRIG_L2R, 1, t[1], 40);
     send_at(TRIG_L2A, 2, t[2], 40);
-    drain(4000);
-    check_viols("L0 L0 L1A L1A L2R L2A", '{});
-    check_cmds("L0 L0 L1A L1A L2R L2A", '{c(1, 1), c(0, 2)});
+    drain_and_check("L0 L0 L1A L1A L2R L2A", '{c(1, 1), c(0, 2)});
 
     send_t(TRIG_L0, 3, t[3]);
     wait_strobes(1);
@@ -811,9 +803,7 @@ module tb_ctrl;
     send_at(TRIG_L1A, 5, t[5], 8);
     send_at(TRIG_L2R, 3, t[3], 40);
     send_at(TRIG_L2A, 5, t[5], 40);
-    drain(4000);
-    check_viols("with an L1 reject", '{});
-    check_cmds("with an L1 reject", '{c(1, 3), c(0, 5)});
+    drain_and_check("with an L1 reject", '{c(1, 3), c(0, 5)});
 
     // the same in consecutive cycles
     send_t(TRIG_L0, 6, t[6]);
@@ -826,9 +816,7 @@ module tb_ctrl;
     wait_age(t[8], 20);
     send(TRIG_L2A, 6);
     send(TRIG_L2R, 7);
-    drain(4000);
-    check_viols("back to back", '{});
-    check_cmds("back to back", '{c(0, 6), c(1, 7)});
+    drain_and_check("back to back", '{c(0, 6), c(1, 7)});
   endtask
 
   // TIMEOUTS RACING LATE DECISIONS
@@ -950,9 +938,8 @@ module tb_ctrl;
     wait_strobes(20);
     for (int k = 0; k < 4; k++)
       send_bc(TRIG_L2A, evts[k], bcs[k], (k < 2) ? 32'hFFFF_FFFF : 32'h0, when);
-    drain(4000);
-    check_viols("event counter wrap", '{});
-    check_cmds("event counter wrap", '{c(0, evts[0]), c(0, evts[1]), c(0, evts[2]), c(0, evts[3])});
+    drain_and_check("event counter wrap",
+                    '{c(0, evts[0]), c(0, evts[1]), c(0, evts[2]), c(0, evts[3])});
 
     // bunch time base wrap
     while (tb_now != 16'hFFF0) idle(1);
@@ -991,9 +978,7 @@ module tb_ctrl;
     for (int k = 0; k < 8; k++) send(TRIG_L1R, evt_cnt_t'(200 + k));
     settle();
     expect_busy("after the rejects", 0, BUSY_SLOT);
-    drain(4000);
-    check_viols("rejects", '{});
-    check_cmds("rejects", '{});
+    drain_and_check("rejects", '{});
   endtask
 
   // PAGE THRESHOLD
@@ -1172,9 +1157,7 @@ module tb_ctrl;
     send(TRIG_L1R, 801);
     send_at(TRIG_L1R, 802, t802, 6);
     send(TRIG_L2R, 800);
-    drain(4000);
-    check_viols("same-cycle returns", '{});
-    check_cmds("same-cycle returns", '{c(1, 800)});
+    drain_and_check("same-cycle returns", '{c(1, 800)});
   endtask
 
   // RANDOM TRAFFIC
@@ -1187,8 +1170,8 @@ module tb_ctrl;
     int       base2;
     due = bunches + 2;
     evt = evt_cnt_t'(first_evt);
-    base1 = 6 + pick(20);
-    base2 = base1 + 20 + pick(100);
+    base1 = 6 + pick_up_to(20);
+    base2 = base1 + 20 + pick_up_to(100);
     // about six events in flight, or an overload now and then
     spacing = chance(30) ? 4 : base2 / 3;
     for (int n = 0; n < events; n++) begin
@@ -1196,81 +1179,82 @@ module tb_ctrl;
       int lat1;
       int lat2;
       int roll;
-      due += longint'(pick(spacing)) + 1;
-      roll = pick(99);
+      due += longint'(pick_up_to(spacing)) + 1;
+      roll = pick_up_to(99);
       msg  = make_msg(TRIG_L0, evt);
       if (roll < 2) msg.cluster = 0;
       else if (roll < 4) msg.evt = evt + 1;
       else if (roll < 5) msg.kind = 3'd6;
       plan_at(due, msg);
 
-      lat1 = base1 + pick(1);
-      roll = pick(99);
-      if (roll < 3) lat1 = int'(ctl.l1_timeout) + pick(4);
-      else if (roll < 5) lat1 = pick(3);
-      else if (roll < 7) lat1 = 4 + pick(26);
+      lat1 = base1 + pick_up_to(1);
+      roll = pick_up_to(99);
+      if (roll < 3) lat1 = int'(ctl.l1_timeout) + pick_up_to(4);
+      else if (roll < 5) lat1 = pick_up_to(3);
+      else if (roll < 7) lat1 = 4 + pick_up_to(26);
       msg = make_msg(chance(80) ? TRIG_L1A : TRIG_L1R, evt);
       if (roll >= 7 && roll < 10) begin
         // lost
       end else begin
         if (roll >= 10 && roll < 12) msg.bc = msg.bc ^ 12'h1;
         plan_at(due + longint'(lat1), msg);
-        if (roll >= 12 && roll < 15) plan_at(due + longint'(lat1) + longint'(pick(20)) + 1, msg);
+        if (roll >= 12 && roll < 15)
+          plan_at(due + longint'(lat1) + longint'(pick_up_to(20)) + 1, msg);
       end
 
-      lat2 = base2 + pick(1);
-      roll = pick(99);
-      if (roll < 2) lat2 = int'(ctl.l2_timeout) + pick(4);
-      else if (roll < 4) lat2 = lat1 + 8 + pick(120);
+      lat2 = base2 + pick_up_to(1);
+      roll = pick_up_to(99);
+      if (roll < 2) lat2 = int'(ctl.l2_timeout) + pick_up_to(4);
+      else if (roll < 4) lat2 = lat1 + 8 + pick_up_to(120);
       msg = make_msg(chance(75) ? TRIG_L2A : TRIG_L2R, evt);
       if (roll >= 4 && roll < 7) begin
         // lost
       end else begin
         if (roll >= 7 && roll < 9) msg.orbit = msg.orbit + 1;
         plan_at(due + longint'(lat2), msg);
-        if (roll >= 9 && roll < 12) plan_at(due + longint'(lat2) + longint'(pick(30)), msg);
+        if (roll >= 9 && roll < 12) plan_at(due + longint'(lat2) + longint'(pick_up_to(30)), msg);
       end
       if (chance(3)) begin
-        plan_at(due + longint'(pick(50)), make_msg(TRIG_L1A, evt_cnt_t'(32'hC00000 + n)));
+        plan_at(due + longint'(pick_up_to(50)), make_msg(TRIG_L1A, evt_cnt_t'(32'hC00000 + n)));
       end
-      if (chance(2)) plan_at(due + longint'(pick(50)), make_msg(3'd7, evt));
+      if (chance(2)) plan_at(due + longint'(pick_up_to(50)), make_msg(3'd7, evt));
       evt = evt + 1'b1;
     end
   endtask
 
   task automatic randomize_knobs();
-    adv_delay_max = pick(12);
-    slow_link = chance(50) ? pick(NumLinks - 1) : -1;
+    adv_delay_max = pick_up_to(12);
+    slow_link = chance(50) ? pick_up_to(NumLinks - 1) : -1;
     slow_delay_max = 2 * int'(ctl.link_timeout) + 100;
-    close_delay_max = pick(12);
-    pop_pct = 30 + pick(70);
-    push_pct = 30 + pick(70);
-    wr_ready_pct = 20 + pick(80);
-    cmd_ready_pct = 20 + pick(80);
-    bld_delay_max = pick(40);
+    close_delay_max = pick_up_to(12);
+    pop_pct = 30 + pick_up_to(70);
+    push_pct = 30 + pick_up_to(70);
+    wr_ready_pct = 20 + pick_up_to(80);
+    cmd_ready_pct = 20 + pick_up_to(80);
+    bld_delay_max = pick_up_to(40);
   endtask
 
   // Random config of locked registers, only while idle after reset.
   task automatic randomize_config();
-    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = sec_len_t'(1 + pick(511));
-    ctl.reaction_time = bunch_time_t'(pick(10));
-    ctl.slot_reserve = (SlotWidth + 1)'(pick(2));
-    ctl.page_reserve = page_count_t'(pick(60));
-    ctl.link_timeout = bunch_time_t'(20 + pick(100));
-    free_init = 120 + pick(368);
+    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = sec_len_t'(1 + pick_up_to(511));
+    ctl.reaction_time = bunch_time_t'(pick_up_to(10));
+    ctl.slot_reserve = (SlotWidth + 1)'(pick_up_to(2));
+    ctl.page_reserve = page_count_t'(pick_up_to(60));
+    ctl.link_timeout = bunch_time_t'(20 + pick_up_to(100));
+    free_init = 120 + pick_up_to(368);
   endtask
 
   task automatic random_side_inputs(input longint stop_cycle);
     while (cycle < stop_cycle && plan.size() > 0) begin
-      idle(1 + pick(200));
+      idle(1 + pick_up_to(200));
       if (chance(20)) begin
         recovery_active = 1'b1;
-        idle(1 + pick(30));
+        idle(1 + pick_up_to(30));
         recovery_active = 1'b0;
       end
       if (chance(10)) begin
         ctl.force_busy = 1'b1;
-        idle(1 + pick(30));
+        idle(1 + pick_up_to(30));
         ctl.force_busy = 1'b0;
       end
       if (chance(20)) ctl.link_en = link_mask_t'($urandom);
@@ -1312,7 +1296,7 @@ module tb_ctrl;
     for (int round = 0; round < 4; round++) begin
       randomize_knobs();
       plan_random(200, round * 300);
-      run_plan(cycle + longint'(pick(2000)) + 200);
+      run_plan(cycle + longint'(pick_up_to(2000)) + 200);
       plan.delete();
       reset_block();
       // the descriptor store is ready once out of reset
@@ -1518,14 +1502,10 @@ module tb_ctrl;
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "ctrl";
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("random", "ctrl_");
     cycle = 0;
     bunches = 0;
     l0_busy_count = 0;
-    watchdog_limit = 400000;
     models_on = 1'b0;
     set_defaults();
     clear_models();
@@ -1551,8 +1531,7 @@ module tb_ctrl;
       "random": test_random();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -24,6 +24,7 @@ module tb_ctrl_model #(
 );
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam int NumSlots = Cfg.NumSlots;
   localparam int NumLinks = Cfg.NumLinks;
@@ -218,8 +219,7 @@ module tb_ctrl_model #(
       idx = link_seq[l] - evq_first_seq;
       exp_link[l] = '0;
       if (idx < 0) begin
-        $display("FAIL model: link %0d behind the event queue head", l);
-        $fatal(1);
+        fail($sformatf("model: link %0d behind the event queue head", l));
       end
       if (idx < count) begin
         int s;
@@ -550,8 +550,7 @@ module tb_ctrl_model #(
     if (send_timeout) slot[report_slot].report_wait = 0;
     foreach (timeouts[i]) begin
       if (slot[timeouts[i]].report_wait) begin
-        $display("FAIL model: second timeout report waiting for slot %0d", timeouts[i]);
-        $fatal(1);
+        fail($sformatf("model: second timeout report waiting for slot %0d", timeouts[i]));
       end
       slot[timeouts[i]].report_wait = 1;
       slot[timeouts[i]].report_l2 = queue_has(exp2, timeouts[i]) || queue_has(l2_dec, timeouts[i]);
@@ -578,8 +577,7 @@ module tb_ctrl_model #(
     // COUNTS AND BUSY
     out_next = outstanding + (take ? claim : 0) - int'(page_pop) - returns;
     if (out_next < 0) begin
-      $display("FAIL model: outstanding claim negative");
-      $fatal(1);
+      fail("model: outstanding claim negative");
     end
     free_next = usable_slots();
     // busy from the counts at the start of the cycle less this cycle's L0

@@ -10,4 +10,6 @@ rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
 dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/common/tev_tb_watchdog.sv
 dv/inject/tb_inject_link.sv

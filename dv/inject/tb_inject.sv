@@ -1,13 +1,13 @@
 module tb_inject;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned PatternWords = 256;
   localparam int unsigned QueueMax = 6;
   localparam int SlotReuseCycles = 16;
-  localparam int unsigned WatchdogCycles = 2_000_000;
   localparam link_word_t EndData = 16'h2000;
 
   // DUT
@@ -47,23 +47,9 @@ module tb_inject;
 
   tev_tb_clock u_clock (.clk(clk));
 
-  string       test;
-  string       test_name;
-  int unsigned seed;
+  tev_tb_watchdog u_watchdog (.clk(clk));
+
   int unsigned cycle;
-
-  function automatic void fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
 
   // KNOBS
   bit          knob_faults;  // random DROP_END, BAD_HEADER, CODE_ERR
@@ -503,7 +489,6 @@ module tb_inject;
     if (rst_n) begin
       cycle++;
       since_reset++;
-      if (cycle > WatchdogCycles) fail("watchdog");
 
       // window response and bound
       if (access_pending) begin
@@ -766,10 +751,7 @@ module tb_inject;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"inject_", test};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("random", "inject_");
     cycle = 0;
     traffic = 1'b0;
     knob_faults = 1'b0;
@@ -911,8 +893,7 @@ module tb_inject;
           test_name, played, skipped, total_payload, total_accesses, total_extra, total_pass_words,
           total_bad_bunch);
     end
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,12 +1,12 @@
 module tb_inject_link;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int unsigned PatternWords = 256;
   localparam int unsigned DeadlineCycles = 3000;
   localparam int unsigned EndToHeader = 3;  // two cycles without a word in between
-  localparam int unsigned WatchdogCycles = 3_000_000;
 
   // DUT: one injector lane in front of a link receiver
   logic                                          clk;
@@ -89,23 +89,9 @@ module tb_inject_link;
 
   tev_tb_clock u_clock (.clk(clk));
 
-  string       test;
-  string       test_name;
-  int unsigned seed;
+  tev_tb_watchdog #(.Cycles(3_000_000)) u_watchdog (.clk(clk));
+
   int unsigned cycle;
-
-  function automatic void fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
 
   // SPARE PAGES
   // Pages are granted one cycle after they are asked for, numbered in turn.
@@ -220,7 +206,6 @@ module tb_inject_link;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
 
       foreach (counts_seen[index]) if (events[index]) counts_seen[index]++;
 
@@ -285,9 +270,7 @@ module tb_inject_link;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "inject_link";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("", "inject_link");
     cycle = 0;
     closes_seen = 0;
     gaps_checked = 0;
@@ -347,8 +330,7 @@ module tb_inject_link;
     if (gaps_checked == 0) fail("no section followed a waiting event");
     $display("%s: %0d closes, %0d gaps checked, counters %p", test_name, closes_seen, gaps_checked,
              counts_seen);
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -1,7 +1,4 @@
 +define+SYNTHESIS
 +define+TEV_CLOCK_GATE_LATCH
-rtl/common/tev_clock_gate.sv
-rtl/common/tev_gated_reg.sv
-rtl/common/tev_gated_fifo.sv
-dv/link_rx/tb_clock_gate.sv
+-f dv/link_rx/clock_gate.f
 dv/link_rx/tb_clock_gate_cell.sv

@@ -1,6 +1,8 @@
 // Unit testbench of the clock gate, the gated register and the gated FIFO.
 module tb_clock_gate;
 
+  import tev_tb_report_pkg::*;
+
   localparam int unsigned Depth = 4;
   localparam int unsigned Cycles = 20000;
 
@@ -10,10 +12,7 @@ module tb_clock_gate;
   logic clk;
   logic rst_n;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  tev_tb_clock u_clock (.clk(clk));
 
   // STIMULUS
   // Every input comes from a flop on clk, so the gated flops sample values that
@@ -127,26 +126,15 @@ module tb_clock_gate;
 
   // CHECKS
   word_t       expected [$];
-  int unsigned errors;
   int unsigned pops;
   int unsigned captures;
   int unsigned cycles;
   bit          started;
 
-  task automatic check_word(string what, word_t seen, word_t reference);
-    if (seen !== reference) begin
-      errors++;
-      if (errors < 10) $display("%s %04h, expected %04h", what, seen, reference);
-    end
-  endtask
-
   task automatic check_edges(string what, int unsigned seen);
     if (seen != 32'(enable_before)) begin
-      errors++;
-      if (errors < 10) begin
-        $display("%s: %0d rising edges in cycle %0d, expected %0d", what, seen, cycles,
-                 enable_before);
-      end
+      error($sformatf(
+            "%s: %0d rising edges in cycle %0d, expected %0d", what, seen, cycles, enable_before));
     end
   endtask
 
@@ -160,18 +148,17 @@ module tb_clock_gate;
 `endif
       end
       if (started) begin
-        check_word("gated word", gated_word, enabled_word);
-        check_word("gated register", reg_word, enabled_word);
+        check("gated word", gated_word, enabled_word);
+        check("gated register", reg_word, enabled_word);
       end
       if (enable_before) begin
         started = 1'b1;
         captures++;
       end
       if (out_valid !== (expected.size() != 0) || 32'(level) != expected.size()) begin
-        errors++;
-        if (errors < 10) $display("FIFO level %0d, expected %0d", level, expected.size());
+        error($sformatf("FIFO level %0d, expected %0d", level, expected.size()));
       end else if (out_valid && pop_request) begin
-        check_word("FIFO word", out_data, expected[0]);
+        check("FIFO word", out_data, expected[0]);
         pops++;
       end
       if (out_valid && pop_request && expected.size() != 0) void'(expected.pop_front());
@@ -182,11 +169,8 @@ module tb_clock_gate;
   end
 
   // RUN
-  string test_name;
-
   initial begin
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "clock_gate";
-    errors = 0;
+    start("", "clock_gate");
     pops = 0;
     captures = 0;
     cycles = 0;
@@ -197,19 +181,17 @@ module tb_clock_gate;
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
     if (captures < Cycles / 4 || pops < Cycles / 4 || glitches < Cycles / 8) begin
-      $display("FAIL %s: too little traffic (%0d captures, %0d pops, %0d enable pulses)",
-               test_name, captures, pops, glitches);
-    end else if (errors != 0) begin
-      $display("FAIL %s: %0d mismatches", test_name, errors);
-    end else begin
-`ifdef SYNTHESIS
-      $display("synthesis form: gated register and FIFO entries on the latch model");
-`else
-      $display("simulation form: gated register and FIFO entries as enable flops");
-`endif
-      $display("PASS %s", test_name);
+      error(
+          $sformatf(
+          "too little traffic (%0d captures, %0d pops, %0d enable pulses)", captures, pops, glitches
+          ));
     end
-    $finish;
+`ifdef SYNTHESIS
+    $display("synthesis form: gated register and FIFO entries on the latch model");
+`else
+    $display("simulation form: gated register and FIFO entries as enable flops");
+`endif
+    finish_test();
   end
 
 endmodule

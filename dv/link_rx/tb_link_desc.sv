@@ -9,6 +9,7 @@ module tb_link_desc (
 );
 
   import tb_link_rx_pkg::*;
+  import tev_tb_report_pkg::*;
 
   bit          verbose;
   int unsigned wait_cycles;  // cycles a close has waited for ready
@@ -25,12 +26,12 @@ module tb_link_desc (
     int unsigned pages;
     string       name;
     if (closes_checked >= expected_close.size()) begin
-      fail($sformatf(
-           "unexpected close of slot %0d len %0d flags %02h",
-           actual.slot,
-           actual.desc.len,
-           actual.desc.flags
-           ));
+      error($sformatf(
+            "unexpected close of slot %0d len %0d flags %02h",
+            actual.slot,
+            actual.desc.len,
+            actual.desc.flags
+            ));
       return;
     end
     expected = expected_close[closes_checked];
@@ -47,16 +48,17 @@ module tb_link_desc (
           actual.claim_return
       );
     if (32'(actual.slot) != expected.slot)
-      fail($sformatf("%s: slot %0d, expected %0d", name, actual.slot, expected.slot));
+      error($sformatf("%s: slot %0d, expected %0d", name, actual.slot, expected.slot));
     if (32'(actual.desc.len) != expected.len)
-      fail($sformatf("%s: len %0d, expected %0d", name, actual.desc.len, expected.len));
+      error($sformatf("%s: len %0d, expected %0d", name, actual.desc.len, expected.len));
     if (actual.desc.flags != expected.flags)
-      fail($sformatf("%s: flags %02h, expected %02h", name, actual.desc.flags, expected.flags));
+      error($sformatf("%s: flags %02h, expected %02h", name, actual.desc.flags, expected.flags));
     if (actual.desc.crc != expected.crc)
-      fail($sformatf("%s: crc %08h, expected %08h", name, actual.desc.crc, expected.crc));
+      error($sformatf("%s: crc %08h, expected %08h", name, actual.desc.crc, expected.crc));
     if (32'(actual.claim_return) != expected.claim_return)
-      fail($sformatf(
-           "%s: claim return %0d, expected %0d", name, actual.claim_return, expected.claim_return));
+      error($sformatf(
+            "%s: claim return %0d, expected %0d", name, actual.claim_return, expected.claim_return
+            ));
     if (32'(actual.desc.len) != expected.len || expected.len == 0) return;
 
     // payload through the chain
@@ -67,7 +69,7 @@ module tb_link_desc (
       int unsigned first_line;
       int unsigned last_line;
       if (page_state[page] != PageUsed) begin
-        fail($sformatf("%s: page %0d of the chain is not in use", name, page));
+        error($sformatf("%s: page %0d of the chain is not in use", name, page));
         return;
       end
       first_line = page_index * PageLines;
@@ -78,7 +80,7 @@ module tb_link_desc (
         line = line_index - first_line;
         if (line_index < last_line) begin
           if (!mem_written[page][line]) begin
-            fail($sformatf("%s: line %0d of page %0d not written", name, line, page));
+            error($sformatf("%s: line %0d of page %0d not written", name, line, page));
             return;
           end
           for (int unsigned lane = 0; lane < 4; lane++) begin
@@ -88,30 +90,30 @@ module tb_link_desc (
             value = mem_line[page][line][16*lane+:16];
             if (word < expected.len) begin
               if (value != expected_payload[expected.payload_offset+word])
-                fail($sformatf(
-                     "%s: word %0d is %04h, expected %04h",
-                     name,
-                     word,
-                     value,
-                     expected_payload[expected.payload_offset+word]
-                     ));
+                error($sformatf(
+                      "%s: word %0d is %04h, expected %04h",
+                      name,
+                      word,
+                      value,
+                      expected_payload[expected.payload_offset+word]
+                      ));
             end else if (value != 16'h0000) begin
-              fail($sformatf("%s: unused lane %0d of the last line is %04h", name, lane, value));
+              error($sformatf("%s: unused lane %0d of the last line is %04h", name, lane, value));
             end
           end
         end else if (mem_written[page][line]) begin
-          fail($sformatf("%s: line %0d of page %0d written past the section", name, line, page));
+          error($sformatf("%s: line %0d of page %0d written past the section", name, line, page));
         end
       end
       release_list.push_back(page);
       if (page_index + 1 < pages) begin
         if (!next_written[page]) begin
-          fail($sformatf("%s: no chain write from page %0d", name, page));
+          error($sformatf("%s: no chain write from page %0d", name, page));
           return;
         end
         page = 32'(next_page[page]);
       end else if (next_written[page]) begin
-        fail($sformatf("%s: chain write from its last page %0d", name, page));
+        error($sformatf("%s: chain write from its last page %0d", name, page));
       end
     end
   endfunction

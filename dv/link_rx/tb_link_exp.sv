@@ -8,6 +8,7 @@ module tb_link_exp (
 );
 
   import tb_link_rx_pkg::*;
+  import tev_tb_report_pkg::*;
 
   bit          slot_busy    [NumSlots];
   int unsigned closes_taken;
@@ -46,7 +47,7 @@ module tb_link_exp (
       int unsigned free_slot;
       bit          found;
       if (adv) begin
-        if (ev_advanced >= ev_queued) fail("adv without an expected event");
+        if (ev_advanced >= ev_queued) error("adv without an expected event");
         ev_advanced <= ev_advanced + 1;
       end
       found = 1'b0;

@@ -16,6 +16,7 @@ module tb_link_mem (
 );
 
   import tb_link_rx_pkg::*;
+  import tev_tb_report_pkg::*;
 
   int unsigned free_list     [$];
   int unsigned release_index;
@@ -51,7 +52,7 @@ module tb_link_mem (
       // grant of this cycle
       if (page_grant) begin
         if (page_state[grant_page] != PageFree)
-          fail($sformatf("page %0d granted twice", grant_page));
+          error($sformatf("page %0d granted twice", grant_page));
         page_state[grant_page] = PageSpare;
         spare_pages++;
         grant_wait = rng_range(StreamMem, 0, cfg_grant_delay_max);
@@ -72,11 +73,11 @@ module tb_link_mem (
       // chain writes
       if (next_wr_valid && next_wr_ready) begin
         if (page_state[next_wr.page] != PageUsed || !mem_written[next_wr.page][PageLines-1])
-          fail($sformatf("chain write from page %0d that is not full", next_wr.page));
+          error($sformatf("chain write from page %0d that is not full", next_wr.page));
         if (page_state[next_wr.next] != PageUsed || !mem_written[next_wr.next][0])
-          fail($sformatf("chain write to page %0d that is not started", next_wr.next));
+          error($sformatf("chain write to page %0d that is not started", next_wr.next));
         if (next_written[next_wr.page])
-          fail($sformatf("second chain write from page %0d", next_wr.page));
+          error($sformatf("second chain write from page %0d", next_wr.page));
         next_page[next_wr.page] = next_wr.next;
         next_written[next_wr.page] = 1'b1;
       end
@@ -85,7 +86,7 @@ module tb_link_mem (
       if (mem_wr_valid && mem_wr_ready) begin
         if (mem_wr.line == 0) begin
           if (page_state[mem_wr.page] != PageSpare)
-            fail($sformatf("line 0 written to page %0d that is not a spare", mem_wr.page));
+            error($sformatf("line 0 written to page %0d that is not a spare", mem_wr.page));
           else begin
             page_state[mem_wr.page] = PageUsed;
             spare_pages--;
@@ -93,10 +94,10 @@ module tb_link_mem (
           end
         end else begin
           if (page_state[mem_wr.page] != PageUsed || !mem_written[mem_wr.page][mem_wr.line-1])
-            fail($sformatf("line %0d of page %0d written out of order", mem_wr.line, mem_wr.page));
+            error($sformatf("line %0d of page %0d written out of order", mem_wr.line, mem_wr.page));
         end
         if (mem_written[mem_wr.page][mem_wr.line])
-          fail($sformatf("line %0d of page %0d written twice", mem_wr.line, mem_wr.page));
+          error($sformatf("line %0d of page %0d written twice", mem_wr.line, mem_wr.page));
         mem_line[mem_wr.page][mem_wr.line] = mem_wr.data;
         mem_written[mem_wr.page][mem_wr.line] = 1'b1;
       end
@@ -105,7 +106,7 @@ module tb_link_mem (
       while (release_index < release_list.size()) begin
         int unsigned page;
         page = release_list[release_index];
-        if (page_state[page] != PageUsed) fail($sformatf("page %0d released but not used", page));
+        if (page_state[page] != PageUsed) error($sformatf("page %0d released but not used", page));
         page_state[page]   = PageFree;
         next_written[page] = 1'b0;
         for (int line = 0; line < PageLines; line++) mem_written[page][line] = 1'b0;

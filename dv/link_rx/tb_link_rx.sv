@@ -3,6 +3,7 @@ module tb_link_rx;
 
   import tev_pkg::*;
   import tb_link_rx_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam int unsigned LevelWidth = $clog2(TevCfgDefault.LineFifoDepth + 1);
 
@@ -250,19 +251,23 @@ module tb_link_rx;
     end
   endfunction
 
+  // Sections of random length, one for each event, from the first event on
+  function automatic void push_random_sections(int unsigned count, int unsigned shortest,
+                                               int unsigned longest);
+    define_events(count, 0);
+    for (int unsigned index = 0; index < count; index++) begin
+      push_section(index, rng_range(StreamTest, shortest, longest));
+    end
+  endfunction
+
   // TESTS
-  string       test_name;
-  string       report_name;  // name in the final line, as listed in tests.list
-  int unsigned watchdog_limit;
+  int unsigned watchdog_limit;  // from the start of the traffic
   bit          check_back_to_back;  // dead link: overdue events close in consecutive cycles
   int unsigned back_to_back_first;
   int unsigned back_to_back_count;
 
   task automatic build_basic();
-    define_events(24, 0);
-    for (int unsigned index = 0; index < 24; index++) begin
-      push_section(index, rng_range(StreamTest, 0, 300));
-    end
+    push_random_sections(24, 0, 300);
   endtask
 
   task automatic build_odd();
@@ -301,10 +306,7 @@ module tb_link_rx;
     cfg_gap_percent = 90;
     cfg_gap_max = 5;
     cfg_idle_word_percent = 100;
-    define_events(20, 0);
-    for (int unsigned index = 0; index < 20; index++) begin
-      push_section(index, rng_range(StreamTest, 0, 40));
-    end
+    push_random_sections(20, 0, 40);
   endtask
 
   task automatic build_lost_end();
@@ -1003,10 +1005,7 @@ module tb_link_rx;
     cfg_desc_wait_max = 6;
     cfg_grant_delay_max = 11;
     cfg_next_ready_percent = 50;
-    define_events(400, 0);
-    for (int unsigned index = 0; index < 400; index++) begin
-      push_section(index, rng_range(StreamTest, 0, 4));
-    end
+    push_random_sections(400, 0, 4);
   endtask
 
   // Eight one-word sections at a time, each closed by the next HEADER, so closes with
@@ -1034,10 +1033,7 @@ module tb_link_rx;
     cfg_gap_percent = 0;
     cfg_mem_ready_percent = 50;
     cfg_mem_stall_max = 16;
-    define_events(12, 0);
-    for (int unsigned index = 0; index < 12; index++) begin
-      push_section(index, rng_range(StreamTest, 100, 900));
-    end
+    push_random_sections(12, 100, 900);
   endtask
 
   task automatic build_page_cross();
@@ -1150,23 +1146,9 @@ module tb_link_rx;
 
 
   // RUN
-  task automatic final_report();
-    if (fail_count == 0) begin
-      $display("PASS %s", report_name);
-      $finish;
-    end else begin
-      $display("FAIL %s: %s", report_name, first_failure);
-      $fatal(1, "%0d errors", fail_count);
-    end
-  endtask
-
   initial begin
-    int unsigned seed;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "basic";
-    if (!$value$plusargs("TEST_NAME=%s", report_name)) report_name = {"link_rx_", test_name};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    start("basic", "link_rx_");
     rng_seed(seed);
-    fail_count             = 0;
     cfg_cap                = 1024;
     cfg_orbit_len          = 3564;
     cfg_bc_offset          = rng(StreamTest) % 3564;
@@ -1181,12 +1163,12 @@ module tb_link_rx;
     cfg_grant_delay_max    = 6;
     cfg_initial_release    = MaxEvents;
     ev_total               = 0;
-    watchdog_limit         = 200_000;
+    watchdog_limit         = watchdog_cycles(200_000);
     check_back_to_back     = 1'b0;
     model_reset_state();
     items.delete();
 
-    case (test_name)
+    case (test)
       "basic": build_basic();
       "odd": build_odd();
       "zero": build_zero();
@@ -1219,10 +1201,7 @@ module tb_link_rx;
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
       "random": build_random();
-      default: begin
-        fail($sformatf("unknown test %s", test_name));
-        final_report();
-      end
+      default: fail($sformatf("unknown test %s", test));
     endcase
 
     cap       = sec_len_t'(cfg_cap);
@@ -1241,16 +1220,16 @@ module tb_link_rx;
       end
       begin
         repeat (watchdog_limit) @(posedge clk);
-        fail($sformatf(
-             "watchdog: %0d of %0d items, %0d advances, %0d closes checked of %0d, %0d events queued, link state %0d",
-             u_driver.item_index,
-             items.size(),
-             adv_count,
-             closes_checked,
-             expected_close.size(),
-             ev_queued,
-             fsm
-             ));
+        error($sformatf(
+              "watchdog: %0d of %0d items, %0d advances, %0d closes checked of %0d, %0d events queued, link state %0d",
+              u_driver.item_index,
+              items.size(),
+              adv_count,
+              closes_checked,
+              expected_close.size(),
+              ev_queued,
+              fsm
+              ));
       end
     join_any
     disable fork;
@@ -1258,27 +1237,27 @@ module tb_link_rx;
 
     // final checks
     if (closes_checked != ev_total || expected_close.size() != ev_total)
-      fail($sformatf(
-           "%0d closes taken, %0d predicted, %0d events",
-           closes_checked,
-           expected_close.size(),
-           ev_total
-           ));
-    if (adv_count != ev_total) fail($sformatf("%0d advances for %0d events", adv_count, ev_total));
+      error($sformatf(
+            "%0d closes taken, %0d predicted, %0d events",
+            closes_checked,
+            expected_close.size(),
+            ev_total
+            ));
+    if (adv_count != ev_total) error($sformatf("%0d advances for %0d events", adv_count, ev_total));
     for (int index = 0; index < 8; index++) begin
       if (dut_events[index] != model_events[index])
-        fail($sformatf(
-             "event counter %0d: %0d pulses, expected %0d",
-             index,
-             dut_events[index],
-             model_events[index]
-             ));
+        error($sformatf(
+              "event counter %0d: %0d pulses, expected %0d",
+              index,
+              dut_events[index],
+              model_events[index]
+              ));
     end
     if (spare_pages != TevCfgDefault.SparePages || page_req)
-      fail($sformatf("link holds %0d spare pages at the end", spare_pages));
-    if (used_pages != 0) fail($sformatf("%0d pages written and not closed", used_pages));
+      error($sformatf("link holds %0d spare pages at the end", spare_pages));
+    if (used_pages != 0) error($sformatf("%0d pages written and not closed", used_pages));
     if (close_valid || mem_wr_valid || next_wr_valid || fifo_level != 0 || reset_active)
-      fail("link not idle at the end");
+      error("link not idle at the end");
     if (check_back_to_back) begin
       for (
           int unsigned index = back_to_back_first + 1;
@@ -1286,17 +1265,17 @@ module tb_link_rx;
           index++
       ) begin
         if (adv_cycle[index] != adv_cycle[index-1] + 1)
-          fail($sformatf(
-               "overdue event %0d closed %0d cycles after the previous one",
-               index,
-               adv_cycle[index] - adv_cycle[index-1]
-               ));
+          error($sformatf(
+                "overdue event %0d closed %0d cycles after the previous one",
+                index,
+                adv_cycle[index] - adv_cycle[index-1]
+                ));
       end
     end
     $display(
         "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks",
-        test_name, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles);
-    final_report();
+        test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles);
+    finish_test();
   end
 
 endmodule

@@ -42,16 +42,6 @@ package tb_link_rx_pkg;
     return rng(stream) % 100 < percent;
   endfunction
 
-  // FAILURES
-  int unsigned fail_count;
-  string first_failure;
-
-  function automatic void fail(string reason);
-    if (fail_count == 0) first_failure = reason;
-    fail_count++;
-    $display("ERROR at %0t: %s", $time, reason);
-  endfunction
-
   // CONFIGURATION OF THE RUN
   int unsigned cfg_cap;
   int unsigned cfg_bc_offset;
@@ -264,6 +254,13 @@ package tb_link_rx_pkg;
     end
   endfunction
 
+  // First word of a HEADER
+  function automatic void model_header_start(logic [15:0] data);
+    m_evt_high = data[7:0];
+    m_high_ok = data[11:8] == 4'h0;
+    m_state = MHeader1;
+  endfunction
+
   // One non-IDLE link word as it leaves the driver.
   function automatic void model_word(bit ctrl, bit code_err, logic [15:0] data);
     logic [3:0] kind;
@@ -279,9 +276,7 @@ package tb_link_rx_pkg;
     case (m_state)
       MOut: begin
         if (is_header) begin
-          m_evt_high = data[7:0];
-          m_high_ok = data[11:8] == 4'h0;
-          m_state = MHeader1;
+          model_header_start(data);
         end else begin
           model_events[tev_pkg::LINK_EV_STRAY]++;
         end
@@ -289,9 +284,7 @@ package tb_link_rx_pkg;
       MHeader1, MHeader2: begin
         if (is_header) begin
           model_events[tev_pkg::LINK_EV_STRAY]++;
-          m_evt_high = data[7:0];
-          m_high_ok = data[11:8] == 4'h0;
-          m_state = MHeader1;
+          model_header_start(data);
         end else if (ctrl) begin
           // the abandoned header and the interrupting word
           model_events[tev_pkg::LINK_EV_STRAY] += 2;
@@ -307,9 +300,7 @@ package tb_link_rx_pkg;
       MBody: begin
         if (is_header) begin
           model_close(m_flags | (8'h1 << tev_pkg::FLAG_NO_END), 1'b1);
-          m_evt_high = data[7:0];
-          m_high_ok = data[11:8] == 4'h0;
-          m_state = MHeader1;
+          model_header_start(data);
         end else if (is_end) begin
           m_state = MEnd2;
         end else if (is_other) begin
@@ -330,9 +321,7 @@ package tb_link_rx_pkg;
       MEnd2: begin
         if (is_header) begin
           model_close(m_flags | (8'h1 << tev_pkg::FLAG_NO_END), 1'b1);
-          m_evt_high = data[7:0];
-          m_high_ok = data[11:8] == 4'h0;
-          m_state = MHeader1;
+          model_header_start(data);
         end else if (is_end) begin
           model_close(m_flags, 1'b1);
           m_state = MOut;

@@ -1,11 +1,11 @@
 module tb_log;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam int unsigned Rows = 256;
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned QueueWaitMax = 4;
-  localparam int unsigned WatchdogCycles = 2_000_000;
 
   // WINDOW MAP (word addresses)
   localparam logic [WinAddrWidth-1:0] AddrStatus = 'h200;
@@ -50,23 +50,9 @@ module tb_log;
 
   tev_tb_clock u_clock (.clk(clk));
 
-  string       test;
-  string       test_name;
-  int unsigned seed;
+  tev_tb_watchdog u_watchdog (.clk(clk));
+
   int unsigned cycle;
-
-  function automatic void fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endfunction
-
-  function automatic int unsigned pick(int unsigned low, int unsigned high);
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
 
   // MODEL
   // Written from the write and drop rules of the specification: a row read always
@@ -168,7 +154,6 @@ module tb_log;
       bit drop_full;
       bit accept;
       cycle++;
-      if (cycle > WatchdogCycles) fail("watchdog");
       frozen = halted && halted_before;
 
       // answer of the access taken in the last cycle
@@ -524,10 +509,7 @@ module tb_log;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"log_", test};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("random", "log_");
     cycle = 0;
     entries_in = 0;
     lost_in_reset = 0;
@@ -572,8 +554,7 @@ module tb_log;
         "%s: %0d entries, %0d written, %0d dropped with the queue full, %0d frozen out, %0d row reads, %0d rows checked, %0d first-violation reads",
         test_name, entries_in, entries_written, drops_full_total, drops_frozen_total, row_reads,
         rows_checked, fv_checked);
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

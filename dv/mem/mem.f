@@ -7,6 +7,8 @@ rtl/tev_page_alloc.sv
 rtl/tev_mem_arb.sv
 rtl/tev_desc_store.sv
 dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/common/tev_tb_watchdog.sv
 dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_link.sv
 dv/mem/tb_mem.sv

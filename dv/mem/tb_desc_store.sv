@@ -2,23 +2,24 @@
 module tb_desc_store;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int NumLinks = Cfg.NumLinks;
   localparam int NumSlots = Cfg.NumSlots;
   localparam int ReadWaitBound = 8;  // aged after 4 cycles, plus a trigger write and a gap
 
-  logic        clk;
-  logic        rst_n;
-  string       test_name;
-  int unsigned seed;
-  longint      cycle;
-  longint      first_cycle;  // first cycle after the last reset
-  int          close_percent;
-  int          trig_percent;
-  int          read_percent;
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+  longint first_cycle;  // first cycle after the last reset
+  int     close_percent;
+  int     trig_percent;
+  int     read_percent;
 
   tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_watchdog #(.Cycles(200_000)) u_watchdog (.clk(clk));
 
   // DUT
   logic                        trig_wr_valid;
@@ -54,11 +55,6 @@ module tb_desc_store;
       .rd_rsp_valid (rd_rsp_valid),
       .rd_rsp       (rd_rsp)
   );
-
-  task automatic fail(string reason);
-    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
-    $fatal(1, "%s", reason);
-  endtask
 
   // MODEL
   desc_rows_t       model_trig     [NumSlots];
@@ -104,7 +100,6 @@ module tb_desc_store;
     logic       [2:0] known;
     int               link;
     cycle++;
-    if (cycle > 200_000) fail("watchdog expired");
     if (!rst_n) first_cycle = cycle + 1;
     if (rst_n) begin
       // Done follows each close by one cycle with its slot and claim.
@@ -292,9 +287,7 @@ module tb_desc_store;
     for (int link = 0; link < NumLinks; link++) close[link] = '0;
     trig_wr = '0;
     rd_req  = '0;
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_desc_store";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("", "tb_desc_store");
     clear_model();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -327,8 +320,7 @@ module tb_desc_store;
     $display("%0d reads, %0d closes, %0d trigger writes; longest read wait %0d, close wait %0d",
              reads_checked, closes_done, trig_writes, max_read_wait, max_close_wait);
     $display("read rows checked for holding in %0d cycles", rows_held);
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -3,6 +3,7 @@ module tb_mem;
 
   import tev_pkg::*;
   import tb_mem_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int NumLinks = Cfg.NumLinks;
@@ -17,15 +18,13 @@ module tb_mem;
   localparam fsm_state_t AllocSpares = 4'd1;
   localparam fsm_state_t AllocReady = 4'd2;
 
-  logic        clk;
-  logic        rst_n;
-  string       test_name;
-  string       test;
-  int unsigned seed;
-  int          watchdog_cycles;
-  longint      cycle;
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
 
   tev_tb_clock u_clock (.clk(clk));
+
+  tev_tb_watchdog #(.Cycles(400_000)) u_watchdog (.clk(clk));
 
   // DUT SIGNALS
   logic         [  NumLinks-1:0] page_req;
@@ -152,12 +151,6 @@ module tb_mem;
         .max_level      (max_level[link])
     );
   end
-
-  // FAILURE
-  task automatic fail(string reason);
-    $display("FAIL %s: %s (cycle %0d)", test_name, reason, cycle);
-    $fatal(1, "%s", reason);
-  endtask
 
   // SECTION FEED
   // The test queues sections per link; a link takes the front one when it is ready.
@@ -317,7 +310,6 @@ module tb_mem;
     int residue_free[Cfg.NumBanks];
     logic [Cfg.NumBanks-1:0] residue_seen;
     cycle++;
-    if (cycle > watchdog_cycles) fail("watchdog expired");
     if (rst_n) begin
       if (overflow != '0) fail($sformatf("line FIFO overflow on links %b", overflow));
 
@@ -728,6 +720,43 @@ module tb_mem;
     end
   endtask
 
+  // PAGES BY BANK RESIDUE
+  // Tests that plan the pages of a section sort the free pool by bank.
+  page_t residue_pages[Cfg.NumBanks][$];
+
+  // One-line sections on every link, whose pages the builder model keeps
+  task automatic hoard_pages(int rounds);
+    builder_hoard = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      wait_idle();
+      for (int link = 0; link < NumLinks; link++) feed(link, 1, 0);
+    end
+    wait_idle();
+  endtask
+
+  function automatic void sort_pool();
+    page_t page;
+    while (pool.size() != 0) begin
+      page = pool.pop_front();
+      residue_pages[page%Cfg.NumBanks].push_back(page);
+    end
+  endfunction
+
+  function automatic void return_residue_pages();
+    for (int bank = 0; bank < Cfg.NumBanks; bank++) begin
+      while (residue_pages[bank].size() != 0) pool.push_back(residue_pages[bank].pop_front());
+    end
+  endfunction
+
+  // A page of either residue, chosen at random
+  function automatic page_t take_page(int residue[2]);
+    int choice;
+    choice = int'($urandom % 2);
+    if (residue_pages[residue[choice]].size() == 0) choice = 1 - choice;
+    if (residue_pages[residue[choice]].size() == 0) fail("pool too small");
+    return residue_pages[residue[choice]].pop_front();
+  endfunction
+
   task automatic test_full_rate();
     discard_percent = 20;
     read_gap = 2;
@@ -775,26 +804,15 @@ module tb_mem;
   // Twelve links in phase with first pages of one residue. At line 32 links 0 to 10
   // stay on that residue and link 11 moves to the bank of their line 34.
   task automatic test_staircase();
-    page_t residue_pages[Cfg.NumBanks][$];
     page_t first;
     page_t second;
     int    residue;
     discard_percent = 0;
     read_gap = 4;
     builder_enable = 1'b1;
-
-    // Hoard pages through one-line sections
-    builder_hoard = 1'b1;
-    for (int round = 0; round < 20; round++) begin
-      wait_idle();
-      for (int link = 0; link < NumLinks; link++) feed(link, 1, 0);
-    end
-    wait_idle();
+    hoard_pages(20);
     builder_hoard = 1'b0;
-    while (pool.size() != 0) begin
-      first = pool.pop_front();
-      residue_pages[first%Cfg.NumBanks].push_back(first);
-    end
+    sort_pool();
 
     for (int round = 0; round < 4; round++) begin
       residue = round % Cfg.NumBanks;
@@ -814,9 +832,7 @@ module tb_mem;
     end
 
     // Unused pages go back to the pool.
-    for (int bank = 0; bank < Cfg.NumBanks; bank++) begin
-      while (residue_pages[bank].size() != 0) pool.push_back(residue_pages[bank].pop_front());
-    end
+    return_residue_pages();
     wait_idle();
     $display("staircase: peak FIFO level of link %0d is %0d", NumLinks - 1, max_level[NumLinks-1]);
   endtask
@@ -824,37 +840,21 @@ module tb_mem;
   // Links in phase on planned pages of two residues only, so lines of many links
   // meet in one bank at the start and again after the page crossing.
   task automatic test_convoy();
-    page_t residue_pages[Cfg.NumBanks][$];
     page_t first;
     page_t second;
     int    residue[2];
-    int    pick;
     discard_percent = 0;
     read_gap = 2;
     builder_enable = 1'b1;
-    builder_hoard = 1'b1;
-    for (int round = 0; round < 30; round++) begin
-      wait_idle();
-      for (int link = 0; link < NumLinks; link++) feed(link, 1, 0);
-    end
-    wait_idle();
-    while (pool.size() != 0) begin
-      first = pool.pop_front();
-      residue_pages[first%Cfg.NumBanks].push_back(first);
-    end
+    hoard_pages(30);
+    sort_pool();
     for (int round = 0; round < 12; round++) begin
       residue[0] = int'($urandom % Cfg.NumBanks);
       residue[1] = int'($urandom % Cfg.NumBanks);
       wait_idle();
       for (int link = 0; link < NumLinks; link++) begin
-        pick = int'($urandom % 2);
-        if (residue_pages[residue[pick]].size() == 0) pick = 1 - pick;
-        if (residue_pages[residue[pick]].size() == 0) fail("pool too small");
-        first = residue_pages[residue[pick]].pop_front();
-        pick  = int'($urandom % 2);
-        if (residue_pages[residue[pick]].size() == 0) pick = 1 - pick;
-        if (residue_pages[residue[pick]].size() == 0) fail("pool too small");
-        second = residue_pages[residue[pick]].pop_front();
+        first = take_page(residue);
+        second = take_page(residue);
         owner[first] = link;
         owner[second] = link;
         feed_planned_section(link, WordsPerPage + WordsPerLine * int'(1 + $urandom % 31), first,
@@ -862,21 +862,15 @@ module tb_mem;
       end
       wait_idle();
       // Pages come back through the builder into the pool.
-      while (pool.size() != 0) begin
-        first = pool.pop_front();
-        residue_pages[first%Cfg.NumBanks].push_back(first);
-      end
+      sort_pool();
     end
     builder_hoard = 1'b0;
-    for (int bank = 0; bank < Cfg.NumBanks; bank++) begin
-      while (residue_pages[bank].size() != 0) pool.push_back(residue_pages[bank].pop_front());
-    end
+    return_residue_pages();
   endtask
 
   // Every free page hoarded, the free list refilled one residue after another, then
   // eight one-line sections back to back on all twelve links, three times.
   task automatic test_residue_refill();
-    page_t residue_pages[Cfg.NumBanks][$];
     page_t page;
     int    drained;
     discard_percent = 0;
@@ -894,10 +888,7 @@ module tb_mem;
     if (pool.size() != drained) fail($sformatf("%0d pages hoarded", pool.size()));
     builder_hoard = 1'b0;
 
-    while (pool.size() != 0) begin
-      page = pool.pop_front();
-      residue_pages[page%Cfg.NumBanks].push_back(page);
-    end
+    sort_pool();
     for (int residue = 0; residue < Cfg.NumBanks; residue++) begin
       while (residue_pages[residue].size() != 0) begin
         page = residue_pages[residue].pop_front();
@@ -1083,11 +1074,7 @@ module tb_mem;
     rd_req = '0;
     next_rd = '0;
     free_page = '0;
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = "tb_mem";
-    if (!$value$plusargs("TEST=%s", test)) test = "full_rate";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400_000;
-    void'($urandom(seed));
+    start("full_rate", "mem_");
     reset_scoreboard();
     repeat (3) wait_cycle();
     @(negedge clk);
@@ -1115,8 +1102,7 @@ module tb_mem;
              sections_closed, sections_read, sections_discarded, lines_checked);
     for (int link = 0; link < NumLinks; link++) $write(" %0d", max_level[link]);
     $display("");
-    $display("PASS %s", test_name);
-    $finish;
+    finish_test();
   end
 
 endmodule

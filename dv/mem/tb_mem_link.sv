@@ -40,6 +40,7 @@ module tb_mem_link #(
 
   import tev_pkg::*;
   import tb_mem_pkg::*;
+  import tev_tb_report_pkg::*;
 
   localparam int Depth = Cfg.LineFifoDepth;
   localparam int PageLines = Cfg.PageLines;
@@ -288,7 +289,7 @@ module tb_mem_link #(
       if (word) begin
         if ((asm_count == 4 || (asm_count != 0 && asm_flushed)) && !pushed) begin
           lost = 1'b1;
-          $display("FAIL link %0d: line FIFO overflow at %0t", Link, $time);
+          error($sformatf("link %0d: line FIFO overflow", Link));
         end
         if (asm_count == 0 || pushed) begin
           asm_count = 1;

@@ -5,5 +5,7 @@ rtl/tev_counters.sv
 rtl/tev_regs.sv
 rtl/tev_recovery.sv
 dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/common/tev_tb_watchdog.sv
 dv/common/tev_tb_apb.sv
 dv/recovery/tb_recovery.sv

@@ -1,8 +1,8 @@
 module tb_recovery;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned NumLinks = TevCfgDefault.NumLinks;
 
   // REGISTER MAP
@@ -147,15 +147,9 @@ module tb_recovery;
 
   tev_tb_apb u_apb (.clk(clk));
 
-  string           test_name;
-  string           test;
-  int unsigned     seed;
-  longint unsigned cycle;
+  tev_tb_watchdog u_watchdog (.clk(clk));
 
-  function automatic void fail(string reason);
-    $display("FAIL %s: cycle %0d: %s", test_name, cycle, reason);
-    $fatal(1);
-  endfunction
+  longint unsigned cycle;
 
   always @(posedge clk) cycle++;
 
@@ -781,10 +775,7 @@ module tb_recovery;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"rcv_", test};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("random", "rcv_");
     cycle = 0;
     model_valid = 1'b0;
     u_apb.req = '0;
@@ -811,14 +802,7 @@ module tb_recovery;
       default: fail({"unknown test ", test});
     endcase
     idle(4);
-    $display("PASS %s", test_name);
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog expired");
+    finish_test();
   end
 
 endmodule

@@ -3,5 +3,7 @@ rtl/common/tev_ram_sp.sv
 rtl/tev_counters.sv
 rtl/tev_regs.sv
 dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/common/tev_tb_watchdog.sv
 dv/common/tev_tb_apb.sv
 dv/regs/tb_regs.sv

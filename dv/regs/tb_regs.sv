@@ -1,8 +1,8 @@
 module tb_regs;
 
   import tev_pkg::*;
+  import tev_tb_report_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned NumLinks = TevCfgDefault.NumLinks;
   localparam int unsigned LinkEvents = 8;
   localparam int unsigned MapWords = 'h500 / 4;  // every listed register lies below
@@ -171,9 +171,6 @@ module tb_regs;
   logic            inj_win_rsp_valid;
   win_rsp_t        inj_win_rsp;
 
-  string           test_name;
-  string           test;
-  int unsigned     seed;
   logic            stimulus_random;  // background stimulus on the status inputs
   int unsigned     event_permille;
   longint unsigned cycle;
@@ -211,10 +208,7 @@ module tb_regs;
 
   tev_tb_apb u_apb (.clk(clk));
 
-  function automatic void fail(string reason);
-    $display("FAIL %s: %s", test_name, reason);
-    $fatal(1);
-  endfunction
+  tev_tb_watchdog #(.Cycles(3_000_000)) u_watchdog (.clk(clk));
 
   // MODEL
   logic [31:0] model_reg[MapWords];  // RW, locked and W1C values
@@ -398,12 +392,7 @@ module tb_regs;
     return (increment && count != 16'(SaturatingMax)) ? count + 1 : count;
   endfunction
 
-  task automatic model_reset();
-    reg_spec_t entry;
-    for (int word = 0; word < MapWords; word++) begin
-      entry = spec(16'(4 * word));
-      model_reg[word] = entry.reset;
-    end
+  function automatic void model_counters_clear();
     model_dt_total = 0;
     model_dt_cause = '{default: 0};
     model_run_cycles = 0;
@@ -416,6 +405,15 @@ module tb_regs;
     model_rdo_max = 0;
     model_viol = '{default: 0};
     model_link = '{default: '{default: 0}};
+  endfunction
+
+  task automatic model_reset();
+    reg_spec_t entry;
+    for (int word = 0; word < MapWords; word++) begin
+      entry = spec(16'(4 * word));
+      model_reg[word] = entry.reset;
+    end
+    model_counters_clear();
     model_cmd = '0;
     model_ready = 1'b0;
     previous_halted = 1'b0;
@@ -483,18 +481,7 @@ module tb_regs;
 
     // COUNTERS
     if (clear) begin
-      model_dt_total = 0;
-      model_dt_cause = '{default: 0};
-      model_run_cycles = 0;
-      model_l0_busy = 0;
-      model_events_read = 0;
-      model_events_discarded = 0;
-      model_acq_last = 0;
-      model_acq_max = 0;
-      model_rdo_last = 0;
-      model_rdo_max = 0;
-      model_viol = '{default: 0};
-      model_link = '{default: '{default: 0}};
+      model_counters_clear();
     end else begin
       model_dt_total += 32'(stat.busy);
       for (int cause = 0; cause < 5; cause++) begin
@@ -811,48 +798,48 @@ module tb_regs;
     return tev_fsm_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
   endfunction
 
-  function automatic logic chance(int unsigned permille);
+  function automatic logic chance_permille(int unsigned permille);
     return $urandom_range(999) < permille;
   endfunction
 
   task automatic random_inputs();
     int unsigned chosen;
-    log_valid = chance(event_permille);
+    log_valid = chance_permille(event_permille);
     log_entry = trig_log_t'({$urandom, $urandom});
-    log_overflow = chance(event_permille / 8);
+    log_overflow = chance_permille(event_permille / 8);
     fsm = random_fsm();
-    if (chance(100)) rcv.busy = !rcv.busy;
+    if (chance_permille(100)) rcv.busy = !rcv.busy;
     // A run clear starts only after the write that requests it has completed.
-    if (chance(50) && (rcv.run_clear_active || !u_apb.req.psel)) begin
+    if (chance_permille(50) && (rcv.run_clear_active || !u_apb.req.psel)) begin
       rcv.run_clear_active = !rcv.run_clear_active;
     end
-    rcv.builder_reset_done = chance(event_permille / 8);
-    rcv.link_reset_done = chance(event_permille / 8);
-    rcv.run_clear_done = chance(event_permille / 8);
-    rcv.counter_clear = chance(5);
+    rcv.builder_reset_done = chance_permille(event_permille / 8);
+    rcv.link_reset_done = chance_permille(event_permille / 8);
+    rcv.run_clear_done = chance_permille(event_permille / 8);
+    rcv.counter_clear = chance_permille(5);
     for (int link = 0; link < NumLinks; link++) begin
       for (int kind = 0; kind < LinkEvents; kind++) begin
-        link_ev[link][kind] = chance(event_permille / 4);
+        link_ev[link][kind] = chance_permille(event_permille / 4);
       end
     end
-    events.l0_busy = chance(event_permille);
-    events.acq_done = chance(event_permille);
+    events.l0_busy = chance_permille(event_permille);
+    events.acq_done = chance_permille(event_permille);
     events.acq_cycles = 16'($urandom);
-    events.rdo_done = chance(event_permille);
+    events.rdo_done = chance_permille(event_permille);
     events.rdo_cycles = 16'($urandom);
-    events.evt_read = chance(event_permille);
-    events.evt_discarded = chance(event_permille);
-    if (chance(50)) stat.fill_done = !stat.fill_done;
-    if (chance(100)) stat.run_idle = !stat.run_idle;
-    if (chance(20)) stat.halted = !stat.halted;
-    if (chance(100)) stat.busy = !stat.busy;
-    if (chance(100)) stat.busy_causes = 5'($urandom);
-    if (chance(50)) stat.free_slots = 4'($urandom);
-    if (chance(50)) stat.free_pages = 10'($urandom);
-    if (chance(50)) stat.avail_pages = 11'($urandom);
-    if (chance(30)) stat.builder_idle = !stat.builder_idle;
-    if (chance(20)) stat.builder_reset_active = !stat.builder_reset_active;
-    if (chance(20)) begin
+    events.evt_read = chance_permille(event_permille);
+    events.evt_discarded = chance_permille(event_permille);
+    if (chance_permille(50)) stat.fill_done = !stat.fill_done;
+    if (chance_permille(100)) stat.run_idle = !stat.run_idle;
+    if (chance_permille(20)) stat.halted = !stat.halted;
+    if (chance_permille(100)) stat.busy = !stat.busy;
+    if (chance_permille(100)) stat.busy_causes = 5'($urandom);
+    if (chance_permille(50)) stat.free_slots = 4'($urandom);
+    if (chance_permille(50)) stat.free_pages = 10'($urandom);
+    if (chance_permille(50)) stat.avail_pages = 11'($urandom);
+    if (chance_permille(30)) stat.builder_idle = !stat.builder_idle;
+    if (chance_permille(20)) stat.builder_reset_active = !stat.builder_reset_active;
+    if (chance_permille(20)) begin
       chosen = $urandom_range(NumLinks - 1);
       stat.link_reset_active[chosen] = !stat.link_reset_active[chosen];
     end
@@ -1500,10 +1487,10 @@ module tb_regs;
     logic [31:0] data;
     for (int round = 0; round < 400; round++) begin
       @(negedge clk);
-      rcv.busy = chance(500);
+      rcv.busy = chance_permille(500);
       fsm = random_fsm();
       data = $urandom & 32'h1F;
-      if (chance(300)) begin
+      if (chance_permille(300)) begin
         data = $urandom;
         write_expect(RegLinkReset, data, request_refused(RegLinkReset, data));
       end else begin
@@ -1550,19 +1537,19 @@ module tb_regs;
     logic [31:0] read_data;
     logic        error;
     for (int round = 0; round < 600; round++) begin
-      ready_permille = chance(200) ? 50 : 700;
-      addr = chance(500) ? LogWindow + 16'(4 * $urandom_range('h3FF)) :
+      ready_permille = chance_permille(200) ? 50 : 700;
+      addr = chance_permille(500) ? LogWindow + 16'(4 * $urandom_range('h3FF)) :
           PatternWindow + 16'(4 * $urandom_range('hBFF));
-      if (chance(100)) addr = LogFirstUnmapped + 16'(4 * $urandom_range(8));
-      if (chance(50)) addr = PatternWindow + 16'h1C00 + 16'h3FC;
+      if (chance_permille(100)) addr = LogFirstUnmapped + 16'(4 * $urandom_range(8));
+      if (chance_permille(50)) addr = PatternWindow + 16'h1C00 + 16'h3FC;
       data = $urandom;
-      if (chance(500)) begin
+      if (chance_permille(500)) begin
         write_expect(addr, data, model_error(1'b1, addr, data, 4'b1111));
-        if (chance(100)) write_expect(addr, data, 1'b1, 4'($urandom_range(14)));
+        if (chance_permille(100)) write_expect(addr, data, 1'b1, 4'($urandom_range(14)));
       end else begin
         apb_transfer(1'b0, addr, 0, 4'b0000, read_data, error);
       end
-      if (chance(50)) read_error(addr + 16'($urandom_range(3, 1)));
+      if (chance_permille(50)) read_error(addr + 16'($urandom_range(3, 1)));
     end
 
     // a pattern access waits while RUN_CLEAR_ACTIVE is set, a log access does not
@@ -1599,7 +1586,7 @@ module tb_regs;
   always @(negedge clk) begin
     if (test == "link_stress" && rst_n === 1'b1) begin
       for (int link = 0; link < NumLinks; link++) begin
-        for (int kind = 0; kind < LinkEvents; kind++) link_ev[link][kind] = chance(900);
+        for (int kind = 0; kind < LinkEvents; kind++) link_ev[link][kind] = chance_permille(900);
       end
     end
   end
@@ -1629,20 +1616,20 @@ module tb_regs;
         1: addr = 16'($urandom);
         2: addr = RegCtrl;
         3: addr = RegIrqStatus;
-        4: addr = chance(500) ? RegCmd : RegLinkReset;
-        5: addr = LogWindow + 16'($urandom_range('hFFF) & 'hFFC | (chance(50) ? 1 : 0));
+        4: addr = chance_permille(500) ? RegCmd : RegLinkReset;
+        5: addr = LogWindow + 16'($urandom_range('hFFF) & 'hFFC | (chance_permille(50) ? 1 : 0));
         6: addr = PatternWindow + 16'($urandom_range('h2FFF) & 'h3FFC);
         7: addr = RegSnapshot + 16'(4 * $urandom_range(5));
         default: addr = listed[$urandom_range(listed.size()-1)];
       endcase
-      write = chance(500);
+      write = chance_permille(500);
       data  = $urandom;
-      if (is_link_cap(addr) && chance(700)) data = 32'($urandom_range(2050));
-      if (addr == RegCmd && chance(900)) data &= ~CmdCounterClear;
-      if (addr == RegCmd && chance(700))
+      if (is_link_cap(addr) && chance_permille(700)) data = 32'($urandom_range(2050));
+      if (addr == RegCmd && chance_permille(900)) data &= ~CmdCounterClear;
+      if (addr == RegCmd && chance_permille(700))
         data &= ~(CmdRequests & ~(CmdRequests << $urandom_range(2)));
       if (addr == RegCtrl) data &= 32'h3;
-      strobe = chance(900) ? 4'b1111 : 4'($urandom);
+      strobe = chance_permille(900) ? 4'b1111 : 4'($urandom);
       apb_transfer(write, addr, data, strobe, read_data, error);
       if ($urandom_range(3) == 0) idle($urandom_range(5));
     end
@@ -1656,10 +1643,7 @@ module tb_regs;
 
   // SEQUENCE
   initial begin
-    if (!$value$plusargs("TEST=%s", test)) test = "random";
-    if (!$value$plusargs("TEST_NAME=%s", test_name)) test_name = {"regs_", test};
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    start("random", "regs_");
     cycle = 0;
     stimulus_random = 1'b0;
     event_permille = 0;
@@ -1688,14 +1672,7 @@ module tb_regs;
       default: fail({"unknown test ", test});
     endcase
     idle(2);
-    $display("PASS %s", test_name);
-    $finish;
-  end
-
-  // WATCHDOG
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    fail("watchdog expired");
+    finish_test();
   end
 
 endmodule

@@ -165,8 +165,7 @@ not cut yet: it waits for `make pnr` to finish with no violation (see Known issu
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. The dead-time run also starts last in `dv/run.sh`, which leaves cores idle at the end of a run on many cores. |
-| The unit testbenches still repeat their pass/fail helpers, plusargs handling and watchdog (the clock and the APB master are shared). | Left for a later clean-up. |
+| CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. `dv/run.sh` starts the dead-time run first, so that it overlaps the rest of the suite. The times above were measured when it started last. |
 
 `dv/known_issues.list` is empty: every test in `make test` passes. A listed test
 that passes fails the run, so the list stays current.
