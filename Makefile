@@ -29,7 +29,7 @@ help:
 	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [ID...]  runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
-	@echo "make gls         gate-level reset test (Icarus) and two top-level tests (Verilator) on the make synth netlist"
+	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
 	@echo "make pnr         ORFS layout of tev_top with syn/pnr.mk, in $(BUILD)/pnr (hours)"
 	@echo "make clean       remove $(BUILD)/"
 
@@ -131,7 +131,8 @@ sta:
 	DESIGN_NAME=$(TOP) syn/sta.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/sta
 
 # GATE-LEVEL SIMULATION
-# The reset test runs in Icarus Verilog, the top-level tests in Verilator.
+# The reset test runs in Icarus Verilog, the top-level tests in Verilator, and the cell
+# test in both.
 gls:
 	@test -s "$(SYNTH_NETLIST)" || { echo "gls: no netlist, run make synth first"; exit 1; }
 	dv/gls/run.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/gls

@@ -348,7 +348,10 @@ a latch that is open while ``clk`` is low, followed by an AND, in simulation. In
 simulation ``tev_gated_reg`` is a flop on ``clk`` with an enable instead. Both forms
 load at the same edges because every enable comes from logic on ``clk``. We keep the
 gated clocks out of RTL simulation because hundreds of them made the top-level tests
-run 1.7 times slower in Verilator. The gate-level run (``make gls``) simulates the cell itself. The unit
+run 1.7 times slower in Verilator. The Icarus reset test of ``make gls`` simulates the
+PDK's cell model itself. Its Verilator tests use a copy of the cell library in which the
+flop and latch primitives are replaced, because Verilator 5.052 turns those primitives
+into blocking assignments that race between flops on one clock. The unit
 tests ``link_clock_gate`` and ``link_clock_gate_cell`` compare the latch model, both
 forms of the register and the gated FIFO with an enable flop and a queue model,
 and pulse the enable while ``clk`` is high to check that the latch hides it.

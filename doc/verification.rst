@@ -498,8 +498,40 @@ column. A row whose reason starts with ``equivalent:`` passes only if
 ``mut/equiv.sh`` completes a Yosys equivalence proof (``equiv_simple`` and
 ``equiv_induct``) of the mutated unit against the original. That proof matches
 registers by name, so it cannot show a changed reset value that is overwritten
-before it is read. Such a row is marked ``equivalent (argued):`` and its reason
-gives the argument. At most two rows may be waived with any other reason.
+before it is read.
+
+A row marked ``equivalent (proved):`` has its own eqy configuration
+``mut/eqy/<id>.eqy``, and ``mut/equiv.sh`` passes it only on an eqy PASS. The
+configuration reads the original and the mutated copy of ``rtl/tev.f`` with a small
+wrapper from ``mut/eqy/``, matches the ports only and merges all outputs into one
+partition. No internal net is then a cut point, and the registers of both designs
+stay inside one sequential proof (ABC ``scorr`` and ``pdr`` through SymbiYosys).
+The flops of the original start unknown and eqy checks an output bit only where the
+original's value is known, so every trace is compared from its first reset on. We
+read the simulation form of the RTL (gated registers as enable flops, RAMs as
+arrays), because the synthesis form places PDK cells that Yosys reads as black
+boxes. An undecided proof fails the row. A row marked ``equivalent (argued):``
+gives its argument where no proof has completed. At most two rows may be waived
+with any other reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - compared at
+     - rules on the inputs
+     - CPU time
+   * - M063
+     - ``tev_rr_arb_uses``: the arbiter at widths 4, 8, 12 and 13
+     - none
+     - 4 s
+   * - M097
+     - ``tev_link_parse_mec``: the parser behind the expected-event rules
+     - reset in the first cycle, and three rules of the MEC, which shares
+       ``core_rst_n``: the expected event stays valid until ``adv``, the entry
+       behind it is valid after ``adv``, and its reject flag does not fall before
+       ``adv``. The wrapper maps inputs that break a rule onto inputs that keep it.
+     - 232 s
 
 ``make mutants`` runs every row and ``make mutants-ci`` every fourth row of the
 table, which is the share that CI runs.
@@ -546,8 +578,15 @@ by the unit's tests at first:
    * - M119
      - ``tev_pattern_inj``: window answer all ones after a write or an error
      - waived: PRDATA has no meaning in those transfers
-   * - M063, M077, M097, M123
-     - reset values or bits that no reader uses
+   * - M063
+     - ``tev_rr_arb``: reset value of ``priority_mask``
+     - equivalent, proved by eqy (``mut/eqy/M063.eqy``)
+   * - M097
+     - ``tev_link_parse``: ``storing`` kept set in the branch of a rejected event
+     - equivalent, proved by eqy (``mut/eqy/M097.eqy``)
+   * - M077, M123
+     - ``tev_bld_pack``: reset value of ``upper_q``, and ``tev_pkg``: ones in the
+       trigger rows above the record
      - equivalent, argued in the table
    * - M078
      - ``tev_builder``: the acknowledge flops lose their asynchronous reset
@@ -570,6 +609,30 @@ Of the kills, ``top_snapshot`` took M076 (an inverted packer state on the snapsh
 port) after every builder test had passed, and a check added to ``tb_ctrl`` that
 the counter pulses stay low during a core reset took the reset value of
 ``tev_mec``'s ``events`` flops, which a run clear would otherwise have counted.
+
+Gate-level simulation
+---------------------
+
+``make gls`` runs ``dv/gls/run.sh`` on the netlist of ``make synth`` with the PDK's
+cell and SRAM models. Every step passes only when it exits 0 and prints its PASS line
+within its time limit.
+
+* ``gls_reset`` starts the netlist from X in Icarus Verilog and checks that every
+  control output is known after reset and after the free-list fill.
+* ``gls_cells`` (``dv/gls/tb_gls_cells.sv``) checks a chain of flops, the
+  asynchronous reset, a register on a gated clock and the clock gate itself, with an
+  enable that changes while the clock is high. It runs in Icarus on the PDK's cell
+  models and in Verilator on the copy described below.
+* ``gls_top_smoke`` and ``gls_top_reset_traffic`` run the top-level testbench with its
+  reference model on the netlist in Verilator, on seed 1 only.
+
+Verilator 5.052 turns the PDK's sequential primitives into blocking assignments, so
+flops on one clock race and a value can pass two stages in one edge. The script
+therefore builds a copy of the cell library in which the flop and latch primitives
+are replaced by the modules of ``dv/gls/ihp_state_models.sv``, and it stops if the
+netlist uses any other sequential primitive. ``gls_cells`` fails in Verilator on the
+unmodified primitives. The Verilator tests are two-state and without delays, so X is
+checked at gate level only by ``gls_reset``.
 
 Coverage
 --------

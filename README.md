@@ -52,7 +52,7 @@ the coverage target is missed. `make test` runs the same tests without coverage.
 | `make model` | Murphi models in `model/` with rumur (outside CI) |
 | `make synth` | OpenROAD-flow-scripts synthesis of `tev_top` with `syn/config.mk` and the area figure (outside CI) |
 | `make sta` | pre-placement timing of the `make synth` netlist at the slow and fast corners with OpenROAD (`syn/sta.sh`, outside CI) |
-| `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI) |
+| `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, the cell test `gls_cells` in Icarus and Verilator, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI, about 11 minutes) |
 | `make pnr` | OpenROAD-flow-scripts layout of `tev_top` with `syn/pnr.mk` to routing and the final reports, then `syn/pnr_report.sh` (outside CI, hours) |
 | `make coverage` | every test of `make test` with line coverage and the cover points of the RTL and the testbenches |
 
@@ -161,11 +161,13 @@ not cut yet: it waits for `make pnr` to finish with no violation (see Known issu
 | --- | --- |
 | Logic area is 45.3 % of the macro area against a target below 40 % (`make synth`, hierarchical synthesis with the ABC area script). | The links are the cause: 95,300 um2 each with the injector lane, against a budget of 70,000. Clock gates and a cheaper bunch mapping brought a link to 74,500 um2 with four queued closes with data, but the close bound needs eight (`link_rx_close_burst` makes four overflow), and the eight entries take 21,300 um2 of each link. Everything else is at 0.973 mm2 against 0.95 mm2. The per-unit table and the next candidates are in `doc/design.rst` (Area budget). |
 | `make pnr` has not finished. Its one run, on the RTL before the area work (173,600 cells, die 3.78 x 3.78 mm, 52 % utilization), got through floorplan, macro placement, power grid, placement, clock tree and global routing, and stopped 10 % into the first pass of detailed routing without an error in its log. After global routing it showed a worst setup slack of -4.17 ns with 9,877 failing endpoints and two failing hold endpoints, with no routing overflow. | The long paths cross the 3.8 mm die, for example from the event queue of `tev_mec` through a link parser to its close-record FIFO; a register on the expected-event interface of each link is the likely fix. Routing the whole block takes hours. Hold repair in the layout removed the pre-placement hold violations above (none after clock-tree synthesis, two after global routing). |
-| `make gls`: the reset test from X in Icarus passes (every control output known after reset and after the fill), but `top_smoke` on the gate netlist in Verilator fails because `STATUS.FILL_DONE` never rises, and `top_reset_traffic` has not run to its end. | Icarus sees the fill finish on the same netlist. We suspect Verilator's handling of the latch inside the 446 `sg13g2_lgcp_1` clock-gate cells, but have not confirmed it. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so the top-level tests run in Verilator on a copy of the cell models without the delayed `$setuphold` nets. |
+| `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
 | CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. `dv/run.sh` starts the dead-time run first, so that it overlaps the rest of the suite. The times above were measured when it started last. |
+| `top_probe_link_reset_edge` fails: a HEADER presented in D - 1 of a link reset, the last cycle in which `STATUS.LINK_RESET_ACTIVE` of the link reads high, opens the section of the expected event. | The specification discards every word until the bit falls in D and counts the HEADER and the words after it up to the next HEADER as stray words. The link takes words one cycle early. A HEADER in D is taken, as specified. |
 
-`dv/known_issues.list` is empty: every test in `make test` passes. A listed test
-that passes fails the run, so the list stays current.
+`dv/known_issues.list` names the tests of `make test` that fail, each with its
+reason, as in the table above. A listed test that passes fails the run, so the list
+stays current.
