@@ -969,6 +969,8 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_cov_tests.svh"
+  `include "tb_top_probe_tests.svh"
+  `include "tb_top_limit_tests.svh"
 
   // MAIN
   initial begin
