@@ -232,6 +232,16 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_cov_recovery_edges``
      - link reset, builder reset and run clear in idle, and each request in the cycle
        D in which another one is done (refused) and in D + 1 (taken)
+   * - ``top_probe_*``
+     - exact-cycle edges: an L0, a link word, an APB access and a readout transfer in
+       the last cycle of each reset and the first cycle after it, an L1 reject whose
+       slot the next L0 takes, L2 accepts one cycle apart, an L2 reject meeting twelve
+       links in planned phases of their sections, a pause that fills all eight slots,
+       and words around the first cycle of a link deadline
+   * - ``top_limit_*``
+     - the event-time registers against the bounds of their definition and at their
+       stop at 0xFFFF, ``VIOL_COUNT`` and stray-word counts past 0xFFFF, and the
+       code-error count at its stop
 
 The timing and the points settled in the specification are tested as follows:
 
@@ -505,9 +515,11 @@ A row marked ``equivalent (proved):`` has its own eqy configuration
 configuration reads the original and the mutated copy of ``rtl/tev.f`` with a small
 wrapper from ``mut/eqy/``, matches the ports only and merges all outputs into one
 partition. No internal net is then a cut point, and the registers of both designs
-stay inside one sequential proof (ABC ``scorr`` and ``pdr`` through SymbiYosys).
-The flops of the original start unknown and eqy checks an output bit only where the
-original's value is known, so every trace is compared from its first reset on. We
+stay inside one sequential proof (ABC ``pdr`` through SymbiYosys, after ``scorr``
+for the larger units).
+Where the table names no start values, the flops of the original start unknown
+and eqy checks an output bit only where the original's value is known, so every
+trace is compared from its first reset on. We
 read the simulation form of the RTL (gated registers as enable flops, RAMs as
 arrays), because the synthesis form places PDK cells that Yosys reads as black
 boxes. An undecided proof fails the row. A row marked ``equivalent (argued):``
@@ -520,7 +532,7 @@ with any other reason.
    * - row
      - compared at
      - rules on the inputs
-     - CPU time
+     - CPU time of ``mut/equiv.sh``
    * - M063
      - ``tev_rr_arb_uses``: the arbiter at widths 4, 8, 12 and 13
      - none
@@ -532,6 +544,30 @@ with any other reason.
        behind it is valid after ``adv``, and its reject flag does not fall before
        ``adv``. The wrapper maps inputs that break a rule onto inputs that keep it.
      - 232 s
+   * - M123
+     - ``tev_desc_store_reads``: the descriptor store, with its read data taken
+       apart as ``tev_builder`` takes it (the record from every read, section
+       descriptors only from reads of groups 1 to 4)
+     - reads of groups 0 to 4 only, and every flop and RAM bit at zero at the
+       start in both designs. With unknown start values the three RAM models give
+       the proof 37,810 flops, and ABC ``scorr`` alone ran past twenty minutes.
+     - 286 s
+
+Each proof was checked against copies with a visible fault at the same place, and
+eqy fails every one: a priority mask reset to ``'b0110``, ``storing`` cleared when a
+section opens, and a trigger record or a section descriptor with its bit 0 changed
+when packed. Without the second MEC rule the M097 proof fails too. A waiting check
+then confirms the event behind a skipped one while the expected event reads as not
+valid, and the reject flag may fall in the next cycle. The M123 proof fails when
+section descriptors are also taken from reads of group 0, where the ones above the
+record show.
+
+We have no complete proof for M077, so its row stays argued. The section CRC of
+``tev_bld_pack`` takes the payload word, which depends on ``upper_q`` also outside
+a section. The proof then has to show two CRC-32 updates equal wherever ``upper_q``
+agrees. ABC ``pdr`` did not converge in 11 minutes on one output of the whole
+packer, in 6 minutes on all outputs in one partition, or in 4 minutes on the CRC
+register when the other registers were cut at their names.
 
 ``make mutants`` runs every row and ``make mutants-ci`` every fourth row of the
 table, which is the share that CI runs.
@@ -584,10 +620,12 @@ by the unit's tests at first:
    * - M097
      - ``tev_link_parse``: ``storing`` kept set in the branch of a rejected event
      - equivalent, proved by eqy (``mut/eqy/M097.eqy``)
-   * - M077, M123
-     - ``tev_bld_pack``: reset value of ``upper_q``, and ``tev_pkg``: ones in the
-       trigger rows above the record
-     - equivalent, argued in the table
+   * - M123
+     - ``tev_pkg``: ones in the trigger rows above the record
+     - equivalent, proved by eqy (``mut/eqy/M123.eqy``)
+   * - M077
+     - ``tev_bld_pack``: reset value of ``upper_q``
+     - equivalent, argued in the table (no eqy proof completes)
    * - M078
      - ``tev_builder``: the acknowledge flops lose their asynchronous reset
      - killed by ``builder_rst_ack``, which drops ``rst_n`` while an acknowledge is

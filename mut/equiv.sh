@@ -1,25 +1,52 @@
 #!/usr/bin/env bash
-# usage: mut/equiv.sh GOLD_DIR GATE_DIR FILE
-# Proves with Yosys equivalence checking (equiv_simple, equiv_induct) that the
-# module of FILE in GATE_DIR behaves like the one in GOLD_DIR. Exit 0 only on a
+# usage: mut/equiv.sh GOLD_DIR GATE_DIR FILE [ID]
+# Proves that the mutated copy in GATE_DIR behaves like GOLD_DIR. A row with its
+# own eqy configuration (mut/eqy/ID.eqy) gets a sequential proof from reset with
+# eqy. Any other row gets Yosys equivalence checking (equiv_simple, equiv_induct)
+# of the module of FILE, which matches registers by name. Exit 0 only on a
 # complete proof.
 set -euo pipefail
-gold=$1 gate=$2 file=$3
+gold=$(cd "$1" && pwd) gate=$(cd "$2" && pwd) file=$3 id=${4:-}
 unit=$(basename "$file" .sv)
 work=$(mktemp -d /tmp/tev_equiv.XXXXXX)
 trap 'rm -rf "$work"' EXIT
 
-sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+rtl_files() {
+  grep -v '^\s*$' "$1/rtl/tev.f" | sed "s|^|$1/|" | tr '\n' ' '
+}
 
+# EQY
+# The configuration names the designs by the placeholders @GOLD@ and @GATE@ (the
+# two directories) and @GOLD_RTL@ and @GATE_RTL@ (the files of rtl/tev.f in each).
+config=$gold/mut/eqy/$id.eqy
+if [[ -n $id && -f $config ]]; then
+  command -v eqy >/dev/null || { echo "mut/equiv.sh: eqy is not installed"; exit 1; }
+  sed -e "s|@GOLD_RTL@|$(rtl_files "$gold")|g" -e "s|@GATE_RTL@|$(rtl_files "$gate")|g" \
+    -e "s|@GOLD@|$gold|g" -e "s|@GATE@|$gate|g" "$config" >"$work/$id.eqy"
+  status=0
+  (cd "$work" && TMPDIR=/tmp eqy -j 1 -d "$work/run" "$work/$id.eqy") >"$work/eqy.log" 2>&1 || status=$?
+  # eqy exits 0 on an undecided partition too, so only its PASS verdict counts.
+  if ((status == 0)) && [[ -f $work/run/PASS ]] && grep -q 'DONE (PASS' "$work/eqy.log"; then
+    grep -E 'Elapsed process time' "$work/eqy.log" | tail -1 || true
+    echo "equivalent: $id, eqy proof of mut/eqy/$id.eqy"
+    exit 0
+  fi
+  grep -E 'Could not prove|Failed|ERROR|DONE' "$work/eqy.log" | tail -5 || true
+  echo "mut/equiv.sh: $id not proved by eqy (exit $status)"
+  exit 1
+fi
+
+# EQUIV PASSES
 read_design() {
   local dir=$1 name=$2
   echo "read_verilog -lib -D FUNCTIONAL $sram/RM_IHPSG13_[12]P_[0-9]*_bm_bist.v"
-  echo "read_slang -D SYNTHESIS --ignore-assertions --ignore-timing $(grep -v '^\s*$' "$dir/rtl/tev.f" | sed "s|^|$dir/|" | tr '\n' ' ') --top $unit"
+  echo "read_slang -D SYNTHESIS --ignore-assertions --ignore-timing $(rtl_files "$dir") --top $unit"
   echo "hierarchy -top $unit; proc; memory; flatten; async2sync; opt_clean"
   echo "rename $unit $name"
   echo "design -stash $name"
 }
 
+sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 {
   read_design "$gold" gold
   read_design "$gate" gate

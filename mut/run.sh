@@ -12,8 +12,9 @@ Verdicts: KILLED (a test failed), SURVIVED, ERROR (build error or wall-clock
 timeout, MUT_TIMEOUT seconds per test, default 300), GONE (the line is no longer
 in the file). The named tests are first run on an unchanged copy, where every one
 must pass. The last column of a row may hold "equivalent: REASON" (the survivor
-passes only if mut/equiv.sh proves it), "equivalent (argued): REASON" (for an
-equivalence no proof can show), or any other reason, a waiver. The run fails on
+passes only if mut/equiv.sh proves it), "equivalent (proved): REASON" (the same,
+with the eqy configuration mut/eqy/<id>.eqy), "equivalent (argued): REASON" (for
+an equivalence no proof can show), or any other reason, a waiver. The run fails on
 an unwaived survivor, an ERROR, a test that fails without a mutant, or more than
 two waivers. A row that does not build or whose line is gone may be removed.
 Mutants are built with the Verilator options MUT_VERILATOR_FLAGS (see BUILD
@@ -145,8 +146,8 @@ run_one() {
   # with the argument written in its row where no proof can be run.
   if [[ $verdict == SURVIVED && $note == "equivalent (argued):"* ]]; then
     verdict=EQUIVALENT reason='(argued in the table)'
-  elif [[ $verdict == SURVIVED && $note == equivalent:* ]]; then
-    if mut/equiv.sh "$REPO" "$dir" "$file" >>"$WORK/logs/$id.log" 2>&1; then
+  elif [[ $verdict == SURVIVED && ($note == equivalent:* || $note == "equivalent (proved):"*) ]]; then
+    if mut/equiv.sh "$REPO" "$dir" "$file" "$id" >>"$WORK/logs/$id.log" 2>&1; then
       verdict=EQUIVALENT reason='(proved by mut/equiv.sh)'
     else
       reason='(equivalence not proved)'

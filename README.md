@@ -60,7 +60,7 @@ the coverage target is missed. `make test` runs the same tests without coverage.
 needs when they are missing (ccache among them), and runs `make lint`,
 `make coverage` (the test run), `make elab`, `make formal` and `make mutants-ci`. It
 prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
-Verible, Yosys, SymbiYosys with yices and bitwuzla, and the IHP SG13G2 SRAM kit in
+Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine. `.ci/run` on a fresh clone of this revision, on
 the 8-core build machine with little other load, passed in 32 minutes wall and 88.6
