@@ -100,7 +100,7 @@ model:
 
 # FORMAL
 # Every task must pass; sby exits non-zero on a failed, unknown or timed-out task.
-FORMAL_RUNS := page_alloc:prove,bmc,cover ctrl:order,reserve,cover busy:prove,cover retire:prove,cover
+FORMAL_RUNS := page_alloc:prove,cover ctrl:order,reserve,cover busy:prove,cover retire:prove,cover
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for run in $(FORMAL_RUNS); do \

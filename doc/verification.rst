@@ -378,7 +378,9 @@ share one harness and keep their own group of assertions, chosen by label with
      - k-induction (smtbmc, bitwuzla)
      - unbounded (induction length 2)
    * - ``page_alloc`` ``bmc``
-     - the same
+     - the same, for a trace when the induction fails; run by hand
+       (``sby -f formal/page_alloc.sby bmc``), not by ``make formal``, because the
+       unbounded proof above already fails on any violation it could find
      - smtbmc, bitwuzla
      - bounded, 20 cycles
    * - ``ctrl`` ``order``
