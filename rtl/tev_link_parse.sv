@@ -72,7 +72,7 @@ module tev_link_parse #(
   state_e              state_next;
   logic                check;  // header check waiting, section words held
   logic                check_next;
-  logic                found;  // the header's event became the expected one
+  logic                found;  // header's event now expected, or link reset drained
   logic                found_next;
   logic                found_bc_ok;
   logic                found_bc_ok_next;
@@ -200,7 +200,7 @@ module tev_link_parse #(
   always_comb begin
     state_next       = state;
     check_next       = check;
-    found_next       = 1'b0;
+    found_next       = state == StReset && store_idle;
     found_bc_ok_next = found_bc_ok;
     storing_next     = storing;
     check_words_next = check_words;
@@ -293,7 +293,7 @@ module tev_link_parse #(
     case (state)
       StReset: begin
         stray_add = stray_add + 5'(word_counted);
-        if (store_idle) begin
+        if (found) begin
           state_next = StOut;
         end
       end
@@ -505,7 +505,7 @@ module tev_link_parse #(
   assign word_first = sec_len == '0;
   assign word_hold = check && sec_len != '0 && verdict != VerdictOpen;
 
-  assign reset_active = state == StReset;
+  assign reset_active = state == StReset && !found;
   assign fsm = {check, state};
 
   // COUNTER PULSES

@@ -98,8 +98,10 @@ module tb_link_driver (
           end
           ItemResetWords: begin
             // The word driven before the request is parsed in the request cycle. Each
-            // word is modelled one cycle after it is driven, in the cycle it is parsed.
+            // word is modelled one cycle after it is driven, in the cycle it is parsed,
+            // and is a reset word if reset_active was high when it was driven.
             bit          pending;
+            bit          pending_reset;
             logic [15:0] pending_data;
             bit          pending_ctrl;
             idle_cycles(4);
@@ -113,7 +115,7 @@ module tb_link_driver (
                 reset_req = 1'b0;
               end
               if (pending) begin
-                if (reset_req || reset_active) model_reset_word(pending_ctrl, pending_data);
+                if (reset_req || pending_reset) model_reset_word(pending_ctrl, pending_data);
                 else model_word(pending_ctrl, 1'b0, pending_data);
               end
               pending_ctrl = rng_percent(StreamDriver, 40);
@@ -124,12 +126,13 @@ module tb_link_driver (
               link_in.ctrl = pending_ctrl;
               link_in.data = pending_data;
               pending = 1'b1;
+              pending_reset = reset_req || reset_active;
             end
             next_cycle();
             link_in   = '0;
             reset_req = 1'b0;
             if (pending) begin
-              if (reset_active) model_reset_word(pending_ctrl, pending_data);
+              if (pending_reset) model_reset_word(pending_ctrl, pending_data);
               else model_word(pending_ctrl, 1'b0, pending_data);
             end
           end

@@ -166,8 +166,6 @@ not cut yet: it waits for `make pnr` to finish with no violation (see Known issu
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
 | CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. `dv/run.sh` starts the dead-time run first, so that it overlaps the rest of the suite. The times above were measured when it started last. |
-| `top_probe_link_reset_edge` fails: a HEADER presented in D - 1 of a link reset, the last cycle in which `STATUS.LINK_RESET_ACTIVE` of the link reads high, opens the section of the expected event. | The specification discards every word until the bit falls in D and counts the HEADER and the words after it up to the next HEADER as stray words. The link takes words one cycle early. A HEADER in D is taken, as specified. |
-| `top_probe_deadline_edge` fails: the links act on the link deadline at least one cycle before the first cycle in which the specification lets them see it (the second cycle after the age since the L1A reaches `LINK_TIMEOUT`). | In that cycle a HEADER closes the open section with TIMEOUT instead of NO_END, a second END is counted as a stray word and the section gets TIMEOUT, and a data word presented one cycle before it is counted as a stray word instead of being stored. The other top-level tests keep link data 40 cycles away from every deadline. |
 
 `dv/known_issues.list` names the tests of `make test` that fail, each with its
 reason, as in the table above. A listed test that passes fails the run, so the list
