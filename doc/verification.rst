@@ -554,6 +554,11 @@ with any other reason.
        start in both designs. With unknown start values the three RAM models give
        the proof 37,810 flops, and ABC ``scorr`` alone ran past twenty minutes.
      - 286 s
+   * - M077
+     - ``tev_bld_pack_first_reset``: the packer, with the state snapshot leaving
+       through an XOR with a free input
+     - reset in the first cycle
+     - 170 s
 
 Each proof was checked against copies with a visible fault at the same place, and
 eqy fails every one: a priority mask reset to ``'b0110``, ``storing`` cleared when a
@@ -562,14 +567,29 @@ when packed. Without the second MEC rule the M097 proof fails too. A waiting che
 then confirms the event behind a skipped one while the expected event reads as not
 valid, and the reject flag may fall in the next cycle. The M123 proof fails when
 section descriptors are also taken from reads of group 0, where the ones above the
-record show.
+record show. The M077 proof fails on copies in which the section entry
+no longer loads ``upper_q``, in the partitions of ``line_pop``, ``out_word_q`` and
+the next CRC value.
 
-We have no complete proof for M077, so its row stays argued. The section CRC of
-``tev_bld_pack`` takes the payload word, which depends on ``upper_q`` also outside
-a section. The proof then has to show two CRC-32 updates equal wherever ``upper_q``
-agrees. ABC ``pdr`` did not converge in 11 minutes on one output of the whole
-packer, in 6 minutes on all outputs in one partition, or in 4 minutes on the CRC
-register when the other registers were cut at their names.
+The M077 proof matches more than the ports. The section CRC of ``tev_bld_pack``
+takes the payload word, which depends on ``upper_q`` also outside a section, so a
+proof over the ports alone has to show two CRC-32 updates equal wherever ``upper_q``
+agrees. ABC ``pdr`` did not converge on that in 11 minutes on one output of the
+whole packer or in 6 minutes on all outputs in one partition. The configuration
+therefore matches every register by name except ``state_q`` and ``upper_q``, and
+also the next value of ``crc_q``, so that each is a cut point with its own
+partition. ``state_q`` and ``upper_q`` stay inside every partition they feed, and
+each of those partitions proves from reset that the two ``upper_q`` agree in the
+section state. Only the partition of the next CRC value still holds both CRC
+updates, with ten flops, and it takes most of the time (155 s of 225 s in a run of
+eqy alone). Its flops (the packer state, ``upper_q`` and the first-cycle reset flop)
+are known from the first cycle on, so it runs without X modelling. With ``crc_q``
+cut but its feedback kept inside the partition, ``pdr`` had not converged after two
+minutes. The next-value net has a Yosys internal name, which the configuration
+renames, so a Yosys that numbers its nets otherwise stops the proof with an error.
+The state snapshot port leaves the wrapper through an XOR with a free input, because
+a port that carries ``state_q`` unchanged gives the register the port's name and
+cuts it.
 
 ``make mutants`` runs every row and ``make mutants-ci`` every fourth row of the
 table, which is the share that CI runs.
@@ -627,7 +647,7 @@ by the unit's tests at first:
      - equivalent, proved by eqy (``mut/eqy/M123.eqy``)
    * - M077
      - ``tev_bld_pack``: reset value of ``upper_q``
-     - equivalent, argued in the table (no eqy proof completes)
+     - equivalent, proved by eqy (``mut/eqy/M077.eqy``)
    * - M078
      - ``tev_builder``: the acknowledge flops lose their asynchronous reset
      - killed by ``builder_rst_ack``, which drops ``rst_n`` while an acknowledge is
