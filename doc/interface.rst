@@ -180,9 +180,9 @@ event:
 
 A header never matches if bits 11:8 of the HEADER word or bits 15:12 of the bunch
 word are not zero, or if its bunch counter is ``ORBIT_LEN`` or more. Such a header
-is stray. A word in the cycle where a section closes by its second END or by a
-HEADER wins over a deadline that passes in the same cycle, so the section gets no
-TIMEOUT flag.
+is stray. A second END or a HEADER that closes a section in the first deadline
+cycle of its event wins over the deadline, so the section gets no TIMEOUT flag
+(see Timeout).
 
 The event after the expected one is the next L1-accepted event, whether or not the
 link is in its mask. If it is outside the mask or past its deadline, it closes at
@@ -254,18 +254,25 @@ section of exactly the cap is not truncated.
 Timeout
 ~~~~~~~
 
-Every event gets a link deadline when it is L1-accepted: the L1A time plus
-``LINK_TIMEOUT`` bunches. Once the deadline of its expected event has passed, a link
-closes the section with what it has stored, with flag TIMEOUT (or MISSING if no
-header of that event came), and discards words up to the next HEADER as stray words.
-A dead link therefore closes its overdue events back to back and holds no event for
-longer than one timeout after its L1A.
+Every event gets a link deadline when it is L1-accepted. Its age since the L1A is
+counted like the age since the L0, from the cycle in which the L1A was presented.
+The first deadline cycle is the cycle after the one in which this age reaches
+``LINK_TIMEOUT``, and the links see the deadline from then on. For example, with
+``LINK_TIMEOUT`` at 100 and an L1A presented in cycle *p* with ``bc_strobe`` high,
+the age reaches 100 in cycle *p + 199* and the first deadline cycle is *p + 200*
+(*p + 201* if ``bc_strobe`` is low in *p*).
 
-A data word in the cycle in which the link sees the deadline is not stored. The
-section closes with TIMEOUT, and the word is discarded and counted as a stray word.
-A HEADER or the second END in that cycle wins over the deadline instead (see Header
-check). A HEADER whose header words have started when the deadline passes belongs to
-a later event, so it is kept and checked as usual.
+From the first deadline cycle of its expected event, a link closes the section with
+what it has stored, with flag TIMEOUT (or MISSING if no header of that event came),
+and discards words up to the next HEADER as stray words. A dead link therefore
+closes its overdue events back to back and holds no event for longer than one
+timeout after its L1A.
+
+A data word in the first deadline cycle is not stored. The section closes with
+TIMEOUT, and the word is discarded and counted as a stray word. A HEADER or the
+second END in that cycle wins over the deadline instead (see Header check). A
+HEADER whose header words are under way in the first deadline cycle belongs to a
+later event, so it is kept and checked as usual.
 
 Reject
 ~~~~~~
@@ -482,9 +489,7 @@ compared with the matched event only. A MISMATCH changes nothing, and older even
 do not time out because of it. An event times out in the first cycle in which its age
 in bunches reaches the timeout, and a decision presented in that cycle finds it
 timed out (an L1 decision is then an ORPHAN, an L2 decision a DUPLICATE). Windows
-include both limits. The link deadline is seen by the links from the second cycle
-after the cycle in which the age since the L1A (counted from the cycle in which the
-L1A was presented) reaches ``LINK_TIMEOUT``.
+include both limits. The link deadline is counted from the L1A (see Timeout).
 
 An L0 that is refused or dropped has no event. Its later decisions are orphans and
 its link data is stray. A halt holds ``busy`` with cause *halt* until software
@@ -882,10 +887,10 @@ The steps are:
 
 The fill after a run clear takes 514 cycles from A + 6, as after reset, so D is
 exactly A + 520, whatever the readout stream does. Trigger messages and link words
-presented from A + 2 until the fill is done are ignored. A message presented in A + 1 may be taken or ignored, and
-an event that it starts is dropped with the others. The first L0 after a run clear
-is never an EVT_SEQUENCE violation. ``busy`` is high from A + 2 and stays high at
-least until D + 1.
+presented from A + 2 to D - 1 are ignored, and those presented in D are taken. A
+message presented in A + 1 may be taken or ignored, and an event that it starts is
+dropped with the others. The first L0 after a run clear is never an EVT_SEQUENCE
+violation. ``busy`` is high from A + 2 and stays high at least until D + 1.
 
 Configuration registers, ``IRQ_STATUS`` and ``IRQ_ENABLE``, the entries of the
 trigger log, the snapshot registers and the pattern RAMs are kept. A pattern
@@ -1752,9 +1757,17 @@ bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters wrap, and every
 counter, ACQ and RDO figures included, is cleared by ``CMD.COUNTER_CLEAR`` and at
 the end of a run clear. The dead-time counters count in every cycle, also while the
 run is stopped. A counter that is incremented in the cycle of a clear reads zero
-after it. In every cycle ``DT_TOTAL`` adds one if ``busy`` is high at the port in that
-cycle, and each cause counter adds one if its bit of ``STATUS.BUSY_CAUSES`` is high in
-that cycle, so a read returns the cycles up to the end of its setup phase S.
+after it. A stray word or a stored code-error word presented at a link port in cycle
+*n* is counted in cycle *n + 2*. So a ``CMD.COUNTER_CLEAR`` write with its access
+phase in A1 clears the count of a word presented in A1 - 1 and keeps that of a word
+presented in A1, and a run clear keeps the count of a word presented in its cycle D.
+A trigger message presented in cycle *n* makes the counts found on its arrival
+(``L0_WHILE_BUSY`` and its violations) in cycle *n + 1*, so ``CMD.COUNTER_CLEAR``
+clears those of a message presented in A1 and keeps those of one presented in A1 + 1.
+The counts of a header found stray by a waiting check come later (see Stray words).
+In every cycle ``DT_TOTAL`` adds one if ``busy`` is high at the port in that cycle,
+and each cause counter adds one if its bit of ``STATUS.BUSY_CAUSES`` is high in that
+cycle, so a read returns the cycles up to the end of its setup phase S.
 
 The log window (0x2000 to 0x2FFF) and the pattern window (0x4000 to 0x6FFF) are
 served by the trigger log and the pattern injector, with the timing given under

@@ -971,6 +971,7 @@ module tb_top;
   `include "tb_top_cov_tests.svh"
   `include "tb_top_probe_tests.svh"
   `include "tb_top_limit_tests.svh"
+  `include "tb_top_count_tests.svh"
 
   // MAIN
   initial begin

@@ -942,22 +942,22 @@ endtask
 // stored.
 localparam int unsigned ProbeLinkTimeout = 100;  // bunches
 
-// First model cycle in which the links see the deadline of an event, from the rule
-// that it is seen from the second cycle after its age since the L1A reaches
-// LINK_TIMEOUT. Called just after a rising edge, where bc_strobe is that of the cycle.
-function automatic longint probe_deadline_cycle(int id);
-  longint last;
-  longint bunches;
+// First deadline cycle of an L1A presented in model cycle l1a: the cycle after the one
+// in which the bc_strobe cycles from l1a, that one excluded, reach LINK_TIMEOUT.
+// Called just after a rising edge, where bc_strobe is that of the cycle just closed.
+function automatic longint probe_deadline_cycle(longint l1a);
+  longint at;
+  longint age;
   bit strobe;
-  last = u_model.cycle;
-  bunches = u_model.bunch;
-  strobe = bc_strobe;
-  while (bunches - u_model.events[id].l1a_bunch < longint'(ProbeLinkTimeout)) begin
-    last++;
+  strobe = bc_strobe ^ ((u_model.cycle - l1a) % 2 != 0);
+  at = l1a;
+  age = 0;
+  while (age < longint'(ProbeLinkTimeout)) begin
+    if (strobe) age++;
     strobe = !strobe;
-    if (strobe) bunches++;
+    at++;
   end
-  return last + 1;
+  return at + 1;
 endfunction
 
 task automatic probe_words_at(int link, longint at, link_in_t words[$], longint offset);
@@ -998,10 +998,12 @@ task automatic test_probe_deadline_edge();
   end
 
   probe_until(start + 50, "deadline");
+  probe_expect_message(TRIG_L1A, first.evt, start + 40);
   id = probe_event_id(first.evt);
   check(id >= 0 && u_model.events[id].level != 0, "stimulus: the first event is not L1-accepted");
   if (id < 0) return;
-  deadline = probe_deadline_cycle(id);
+  deadline = probe_deadline_cycle(start + 40);
+  $display("first deadline cycle %0d, L1A in %0d", deadline, start + 40);
   probe_words_at(0, deadline, next[0], offset);
   words = {control(EndWord), '0, '0, '0, '0, next[1]};
   probe_words_at(1, deadline, words, offset);

@@ -1512,8 +1512,8 @@ task automatic dataless_overdue_round(int count, int gap, int timeout_cycles);
     send_sections(fields[index], late + 2 * index + 40);
   end
 
-  // the deadline of the last L1A (cycle a) is seen about two cycles after a + timeout
-  last_deadline = start + 600 + 2 * (count - 1) + timeout_cycles + 2;
+  // the deadline of the last L1A (cycle a) is seen about one cycle after a + timeout
+  last_deadline = start + 600 + 2 * (count - 1) + timeout_cycles + 1;
   fields[count] = new_l0();
   trig_at(last_deadline - 180, TRIG_L0, fields[count]);
   trig_at(last_deadline - 150, TRIG_L1A, fields[count]);
@@ -1692,5 +1692,5 @@ function automatic bit known_test(string name);
                       "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
                       "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
                       "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
-      cov_test(name) || probe_test(name) || limit_test(name);
+      cov_test(name) || probe_test(name) || limit_test(name) || count_test(name);
 endfunction

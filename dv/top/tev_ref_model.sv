@@ -126,6 +126,8 @@ module tev_ref_model
 
   // COUNTERS
   int link_count[NumLinks][8];
+  int word_count_now[NumLinks][2];  // stray and code-error words of this cycle
+  int word_count_before[NumLinks][2];  // and of the cycle before
   int viol_count[16];
   int l0_while_busy;
   int events_read;
@@ -323,7 +325,6 @@ module tev_ref_model
   realtime last_step_time;
   longint cycle;
   longint bunch;
-  longint previous_bunch;  // bunch count of the cycle before
   bit sync_first;
   bit sync_second;
   bit filled;
@@ -368,9 +369,28 @@ module tev_ref_model
   endtask
 
   task automatic count_link(int link, int unsigned kind, int amount);
-    link_count[link][kind] += amount;
-    if (link_count[link][kind] > 16'hFFFF) link_count[link][kind] = 16'hFFFF;
+    if (kind == LINK_EV_STRAY || kind == LINK_EV_CODE_ERR) begin
+      word_count_now[link][kind-LINK_EV_STRAY] += amount;
+    end else begin
+      link_count[link][kind] += amount;
+      if (link_count[link][kind] > 16'hFFFF) link_count[link][kind] = 16'hFFFF;
+    end
     if (kind != LINK_EV_SECTION && amount > 0) set_irq(IrqLinkError);
+  endtask
+
+  // A stray or code-error word presented in cycle n is counted in n + 2, after the
+  // clears of n + 1
+  task automatic land_word_counts();
+    int unsigned kind;
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      for (int index = 0; index < 2; index++) begin
+        kind = LINK_EV_STRAY + index;
+        link_count[link][kind] += word_count_before[link][index];
+        if (link_count[link][kind] > 16'hFFFF) link_count[link][kind] = 16'hFFFF;
+        word_count_before[link][index] = word_count_now[link][index];
+        word_count_now[link][index] = 0;
+      end
+    end
   endtask
 
   task automatic violation(viol_code_e code, evt_cnt_t evt = '0);
@@ -428,6 +448,10 @@ module tev_ref_model
   task automatic reset_all();
     reset_config();
     clear_counters();
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      word_count_now[link] = '{0, 0};
+      word_count_before[link] = '{0, 0};
+    end
     held_valid = 0;
     busy_free_slots = NumSlots;
     busy_available = 0;
@@ -820,9 +844,16 @@ module tev_ref_model
     endcase
   endtask
 
+  // Seen from the cycle after the age since the L1A reaches the timeout. bunch less
+  // l1a_bunch is that age in the cycle before, because l1a_bunch is taken a cycle
+  // after the L1A and every two cycles hold one strobe.
+  function automatic bit deadline_passed(int id);
+    return bunch - events[id].l1a_bunch >= longint'(link_timeout);
+  endfunction
+
   function automatic bit deadline_due(int link);
     if (lk_queue[link].size() == 0) return 0;
-    return previous_bunch - events[lk_queue[link][0]].l1a_bunch >= longint'(link_timeout);
+    return deadline_passed(lk_queue[link][0]);
   endfunction
 
   // A HEADER or the second END wins over a deadline seen in the same cycle. Any other
@@ -850,7 +881,7 @@ module tev_ref_model
     link_state_e previous_state;
     while (lk_queue[link].size() > 0) begin
       id = lk_queue[link][0];
-      if (previous_bunch - events[id].l1a_bunch < longint'(link_timeout)) break;
+      if (!deadline_passed(id)) break;
       previous_state = lk_state[link];
       if (lk_open[link] == id) close_section(link, id, lk_flags[link] | 8'(1 << FLAG_TIMEOUT));
       else close_section(link, id, 8'(1 << FLAG_MISSING));
@@ -1712,7 +1743,6 @@ module tev_ref_model
   task automatic step();
     bit write_access;
     last_step_time = $realtime;
-    previous_bunch = bunch;
     if (bc_strobe) bunch++;
     if (fill_done_cycle < 0) begin
       first_cycle = cycle;
@@ -1782,6 +1812,7 @@ module tev_ref_model
       counter_clear_at = -1;
     end
     if (request == RqRunClear && cycle == request_end_high) request_done();
+    land_word_counts();
     update_busy();
   endtask
 
@@ -1805,7 +1836,6 @@ module tev_ref_model
     cycle = 0;
     last_step_time = 0;
     bunch = 0;
-    previous_bunch = 0;
     next_id = 0;
     idle_free_pages = NumPages - 2 * NumLinks;
     debug = $test$plusargs("MODEL_DEBUG");
