@@ -650,4 +650,19 @@ module tev_link_parse #(
   assert property (code_total <= 5'((1 << DebtWidth) - 1) + 5'd1)
   else $error("tev_link_parse: code-error count debt overflow");
 
+  // Link reset edge
+  // The reset is drained one cycle after the store is idle. The word of that cycle
+  // is still discarded, and the parser leaves the reset in the next cycle.
+  assert property (state == StReset && found |-> $past(state == StReset && store_idle))
+  else $error("tev_link_parse: link reset drained before the store was idle");
+
+  assert property ($fell(reset_active) |-> state == StReset ##1 state == StOut)
+  else $error("tev_link_parse: reset_active fell without leaving the link reset");
+
+  assert property (reset_active |=> state == StReset)
+  else $error("tev_link_parse: link reset left while reset_active was high");
+
+  assert property (state == StReset |-> !word_valid && !adv && !capture_header)
+  else $error("tev_link_parse: word taken in the drained cycle of a link reset");
+
 endmodule

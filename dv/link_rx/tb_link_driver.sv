@@ -136,6 +136,27 @@ module tb_link_driver (
               else model_word(pending_ctrl, 1'b0, pending_data);
             end
           end
+          ItemResetHeader: begin
+            // The word is sent from the request cycle on in every cycle with reset_active
+            // high, so its last copy is in the last cycle of the reset. Each copy is a
+            // reset word, modelled in the cycle after it is sent. The next item starts in
+            // the cycle in which reset_active falls.
+            idle_cycles(4);
+            next_cycle();
+            reset_req = 1'b1;
+            model_link_reset();
+            do begin
+              link_in = '0;
+              link_in.valid = 1'b1;
+              link_in.ctrl = item.ctrl;
+              link_in.data = item.data;
+              next_cycle();
+              reset_req = 1'b0;
+              model_reset_word(item.ctrl, item.data);
+            end while (reset_active);
+            link_in = '0;
+            at_edge = 1'b1;
+          end
           ItemWordDeadline: begin
             next_cycle();
             link_in.valid = 1'b1;

@@ -997,6 +997,56 @@ module tb_link_rx;
     for (int unsigned index = 7; index < 10; index++) push_section(index, 33);
   endtask
 
+  // A link reset with a HEADER of the expected event in every reset cycle, the rest of
+  // that section from the cycle in which reset_active falls, then the section again.
+  // The HEADER of the last reset cycle is discarded, so the first copy is stray and
+  // the second one is stored. The reset comes between sections, inside a section
+  // and inside a header.
+  function automatic void push_reset_header(int unsigned index, int unsigned count);
+    item_t item;
+    item = '{
+        kind: ItemResetHeader,
+        ctrl: 1'b1,
+        code_err: 1'b0,
+        data: {CTRL_HEADER, 4'h0, ev_evt[index][23:16]},
+        arg: 0,
+        no_gap: 1'b0
+    };
+    items.push_back(item);
+    push_word(1'b0, 1'b0, ev_evt[index][15:0], 1'b1);
+    push_data({4'h0, aligned_bc(ev_bc[index])});
+    push_payload(count, 0);
+    push_end();
+  endfunction
+
+  task automatic build_reset_edge();
+    cfg_cap = 60;
+    cfg_mem_ready_percent = 30;
+    define_events(12, 0);
+    for (int unsigned round = 0; round < 3; round++) begin
+      int unsigned first;
+      int unsigned count;
+      first = round * 4;
+      count = 1 + round * 7;
+      // between sections
+      push_item(ItemWaitQueued, first + 1);
+      push_reset_header(first, count);
+      push_section(first, count);
+      // inside a section, the open one closes with flag RESET
+      push_item(ItemWaitQueued, first + 2);
+      push_header(first + 1);
+      push_payload(30 + count, 0);
+      push_reset_header(first + 2, count);
+      push_section(first + 2, count);
+      // inside a header
+      push_item(ItemWaitQueued, first + 3);
+      push_control(CTRL_HEADER, {4'h0, ev_evt[first+3][23:16]});
+      push_data(ev_evt[first+3][15:0]);
+      push_reset_header(first + 3, count);
+      push_section(first + 3, count);
+    end
+  endtask
+
   task automatic build_back_to_back();
     cfg_gap_percent = 0;
     cfg_mem_ready_percent = 60;
@@ -1196,6 +1246,7 @@ module tb_link_rx;
       "empty_burst": build_empty_burst();
       "random_tight": build_random_tight();
       "link_reset": build_link_reset();
+      "reset_edge": build_reset_edge();
       "back_to_back": build_back_to_back();
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
