@@ -1,41 +1,55 @@
 #!/usr/bin/env bash
-# usage: syn/pnr_report.sh WORK_HOME
+# usage: syn/pnr_report.sh WORK_HOME [cts]
 # Prints the last stage of the layout in WORK_HOME and, after the final report, the die and
 # core area, utilization, setup and hold slack at the slow and fast corners with extracted
-# parasitics, the detailed-route DRC count and the power at each corner. Fails on a missing
-# report or section.
+# parasitics, the detailed-route DRC count and the power at each corner. With cts it prints
+# the same figures after clock-tree synthesis, with placement parasitics and without the DRC
+# count, for a layout that stopped later. Fails on a missing report or section.
 set -euo pipefail
-work=${1:?usage: syn/pnr_report.sh WORK_HOME}
+work=${1:?usage: syn/pnr_report.sh WORK_HOME [cts]}
+stage=${2:-final}
+[[ $stage == final || $stage == cts ]] || { echo "usage: syn/pnr_report.sh WORK_HOME [cts]"; exit 2; }
 repo=$(cd "$(dirname "$0")/.." && pwd)
 base=ihp-sg13g2/tev/base
 results=$work/results/$base logs=$work/logs/$base reports=$work/reports/$base
 platform=${FLOW_HOME:?FLOW_HOME not set}/platforms/ihp-sg13g2
 sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
-out=$work/pnr_report
+out=$work/pnr_report_$stage
 [[ -d $logs ]] || { echo "pnr_report: no layout logs in $logs"; exit 1; }
 
 # STAGE
 last=$(find "$logs" -maxdepth 1 -name '[1-6]_*.log' ! -name '*.tmp.log' -printf '%f\n' | sort -V | tail -1)
 running=$(find "$logs" -maxdepth 1 -name '*.tmp.log' -printf '%f\n' | sort -V | tail -1)
 echo "last finished step: ${last:-none}${running:+, running or stopped in: $running}"
-for file in "$results/6_final.odb" "$results/6_final.sdc" "$results/6_final.spef" "$results/6_final.v" \
-  "$logs/5_2_route.log" "$logs/6_report.log"; do
-  [[ -s $file ]] || { echo "pnr_report: no $file, the layout has not reached the final report"; exit 1; }
-done
+if [[ $stage == final ]]; then
+  odb=$results/6_final.odb sdc=$results/6_final.sdc spef=$results/6_final.spef netlist=$results/6_final.v
+  for file in "$odb" "$sdc" "$spef" "$netlist" "$logs/5_2_route.log" "$logs/6_report.log"; do
+    [[ -s $file ]] || { echo "pnr_report: no $file, the layout has not reached the final report"; exit 1; }
+  done
+else
+  odb=$results/4_cts.odb sdc=$results/4_cts.sdc spef='' netlist=$results/1_2_yosys.v
+  for file in "$odb" "$sdc" "$netlist" "$logs/4_1_cts.log"; do
+    [[ -s $file ]] || { echo "pnr_report: no $file, the layout has not finished clock-tree synthesis"; exit 1; }
+  done
+  echo "figures after clock-tree synthesis, with placement parasitics"
+fi
 
 # DRC
-drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -1 | awk '{print $NF}')
-[[ -n $drc ]] || { echo "pnr_report: no violation count in $logs/5_2_route.log"; exit 1; }
+if [[ $stage == final ]]; then
+  drc=$(grep -o 'Number of violations = [0-9]*' "$logs/5_2_route.log" | tail -1 | awk '{print $NF}')
+  [[ -n $drc ]] || { echo "pnr_report: no violation count in $logs/5_2_route.log"; exit 1; }
+else
+  drc='not routed'
+fi
 
 # TIMING, AREA AND POWER
 mkdir -p "$out"
-macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$results/6_final.v" | sort -u)
+macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u)
 slow=$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib fast=$platform/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 for macro in $macros; do
   slow="$slow $sram/lib/${macro}_slow_1p08V_125C.lib" fast="$fast $sram/lib/${macro}_fast_1p32V_m55C.lib"
 done
-PNR_LIBS_SLOW=$slow PNR_LIBS_FAST=$fast PNR_ODB=$results/6_final.odb PNR_SDC=$results/6_final.sdc \
-  PNR_SPEF=$results/6_final.spef PNR_OUT=$out \
+PNR_LIBS_SLOW=$slow PNR_LIBS_FAST=$fast PNR_ODB=$odb PNR_SDC=$sdc PNR_SPEF=$spef PNR_OUT=$out \
   openroad -no_init -no_splash -exit "$repo/syn/pnr_report.tcl" >"$out/pnr_report.log" 2>&1 || {
   echo "pnr_report: OpenROAD failed, see $out/pnr_report.log"
   exit 1

@@ -7,7 +7,12 @@ foreach corner {slow fast} {
 }
 read_db $::env(PNR_ODB)
 read_sdc $::env(PNR_SDC)
-read_spef $::env(PNR_SPEF)
+if { $::env(PNR_SPEF) ne "" } {
+  read_spef $::env(PNR_SPEF)
+} else {
+  source $::env(FLOW_HOME)/platforms/ihp-sg13g2/setRC.tcl
+  estimate_parasitics -placement
+}
 set_propagated_clock [all_clocks]
 
 # AREA
