@@ -775,9 +775,13 @@ for a hierarchical report, lists the cell area and flops of every unit.
 The figures come from ``make sta``, which uses no wire parasitics. Every variant has
 about 1,100 failing hold endpoints there, all at SRAM address, data and enable inputs
 with their 1 ns hold time under an ideal clock. Clock-tree synthesis and hold repair
-in ``make pnr`` remove them (two are left after global routing). Setup after placement
-is worse than these figures show. In ``make pnr`` of an earlier revision of the RTL
-with the same settings, the worst setup slack after global routing was -4.17 ns with
-9,877 failing endpoints (worst of both corners, parasitics estimated from the global
-routes). The long paths cross the 3.8 mm die, for example from the event queue of
-``tev_mec`` through a link parser to its close-record FIFO.
+in ``make pnr`` remove them: after the clock tree, hold is met at both corners
+(``syn/pnr_report.sh WORK cts``). Setup after placement is worse than these figures
+show, because the wires across the 3.7 mm die are long. After the clock tree, with
+placement parasitics, the slow corner misses setup by up to 1.57 ns on 266 endpoints
+in four groups: the read capture of ``tev_mem_arb`` behind the bank read multiplexer,
+the clock-gate enables of the links, the APB response and the pending counts of
+``tev_counters``. Timing-driven placement (``syn/pnr.mk``) brought the failing
+endpoints from 1,197 to 128 at that stage of the flow's own repair, for a worst slack
+of -1.57 ns against -0.98 ns. Global routing of that layout ends with local congestion
+around the descriptor-store read bus. The README lists the layout figures.

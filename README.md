@@ -134,7 +134,14 @@ of them. On two cores we expect CI to take about 50 minutes. `make test` alone t
 | worst hold slack before placement, slow / fast corner | not negative after layout | -0.76 ns / -0.29 ns, 1,113 / 1,112 failing endpoints, all at SRAM inputs under an ideal clock | `make sta` |
 | RTL lines hit over every test (a line counts when every branch on it is hit) | at least 90 % | 97.9 % (2,296 of 2,346) | `make coverage` |
 | cover points of the test plan hit | all | 207 of 207 | `make coverage` |
-| mutants killed or shown equivalent | all, at most two waived | 140 rows: 134 killed, 4 argued equivalent, 2 waived (M011, M119) | `make mutants` |
+| mutants killed or proved equivalent | all, at most two waived | 140 rows: 134 killed, 4 proved equivalent from reset with eqy (M063, M077, M097, M123), 2 waived (M011, M119) | `make mutants` |
+| proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (one bounded at 10 cycles) | `make formal` |
+| Murphi models of the page protocol and the slot pipeline | no error | no error (472,438 and 3,172 states) | `make model` |
+| synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
+| one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
+| layout of the whole block: every net routed, no router DRC violation | all | not reached: global routing ended with 2,859 overflowing edges | `make pnr` |
+| worst setup slack after clock-tree synthesis, slow / fast corner | not negative | -1.572 ns (266 failing endpoints, TNS -78.2 ns) / +2.467 ns | `make pnr`, then `syn/pnr_report.sh WORK cts` |
+| worst hold slack after clock-tree synthesis and hold repair, slow / fast corner | not negative | +0.237 ns / +0.195 ns, 0 failing endpoints | `make pnr`, then `syn/pnr_report.sh WORK cts` |
 
 `doc/design.rst` gives the area per unit against its budget (Area budget) and the
 four synthesis settings that were compared (Synthesis settings). `make sta` times
@@ -152,15 +159,27 @@ models without errors; the page model includes run clear and the residue rings.
 
 ## Release
 
-`VERSION` reads 1.0, the version this RTL is meant to be released as. Release 1.0 is
-not cut yet: it waits for `make pnr` to finish with no violation (see Known issues).
+The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
+0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
+not cut: the layout misses two of its conditions, and the area target is missed.
+
+| release condition | state |
+| --- | --- |
+| every feature of the requirements | built |
+| no known data corruption or hang | none known; every test of `make test` passes |
+| lint, test, coverage, elab, formal and mutants in CI | met by `.ci/run` |
+| every mutant killed or proved equivalent, at most two waived | met (`make mutants`) |
+| targets of the requirements | readout utilization, page efficiency and busy fraction met; logic area missed |
+| synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
+| `make pnr` of the whole block (not at reduced sizes) from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation | not met: global routing stops on congestion |
+| no negative setup or hold slack at the slow and fast corners | not met: -1.572 ns of setup at the slow corner after clock-tree synthesis |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
 | Logic area is 45.3 % of the macro area against a target below 40 % (`make synth`, hierarchical synthesis with the ABC area script). | The links are the cause: 95,300 um2 each with the injector lane, against a budget of 70,000. Clock gates and a cheaper bunch mapping brought a link to 74,500 um2 with four queued closes with data, but the close bound needs eight (`link_rx_close_burst` makes four overflow), and the eight entries take 21,300 um2 of each link. Everything else is at 0.973 mm2 against 0.95 mm2. The per-unit table and the next candidates are in `doc/design.rst` (Area budget). |
-| `make pnr` has not finished. Its one run, on the RTL before the area work (173,600 cells, die 3.78 x 3.78 mm, 52 % utilization), got through floorplan, macro placement, power grid, placement, clock tree and global routing, and stopped 10 % into the first pass of detailed routing without an error in its log. After global routing it showed a worst setup slack of -4.17 ns with 9,877 failing endpoints and two failing hold endpoints, with no routing overflow. | The long paths cross the 3.8 mm die, for example from the event queue of `tev_mec` through a link parser to its close-record FIFO; a register on the expected-event interface of each link is the likely fix. Routing the whole block takes hours. Hold repair in the layout removed the pre-placement hold violations above (none after clock-tree synthesis, two after global routing). |
+| `make pnr` does not finish. The second attempt (this RTL before the link-reset edge fix, which changes four lines of `tev_link_parse` and adds no flop; 179,700 cells, die 3.73 x 3.73 mm, 54 % utilization) got through floorplan, macro placement, power grid, timing-driven placement, clock tree and hold repair, and global routing then stopped with 2,859 overflowing edges after 30 congestion iterations and 30 more without the clock's routing rule. After clock-tree synthesis the slow corner misses setup by 1.572 ns on 266 endpoints; hold is met at both corners. The first attempt, on the RTL before the area work and with placement that was not timing-driven, reached detailed routing and ended there without an error; after global routing it missed setup by 4.17 ns on 9,877 endpoints. A run of the second attempt without timing-driven placement missed setup by 0.98 ns on 1,197 endpoints after clock-tree repair and was stopped in global routing to leave the machine to the timing-driven run. | The overflow is local: 20.8 % of the routing resource is used on average, and 1,708 of the 2,020 congested regions lie in one area of 1.0 x 0.5 mm, on nets of the descriptor-store read bus (`desc_rsp`), the builder, the trigger log and the pattern injector, mostly on Metal2. Spreading the cells there (a lower placement density, or the descriptor-store macros placed beside the builder) is the next step. The failing setup endpoints fall in four groups: the read capture of `tev_mem_arb` (51 endpoints, down to -1.57 ns), where an event-memory macro's read data, 9.0 ns after the clock at the slow corner, goes through the bank read multiplexer across the die, and a capture flop beside each bank macro would cost back the 448 flops the area work saved; the clock-gate enables of the links (35, -1.11 ns); the APB response (2, -1.06 ns); and the pending counts of the counter macro in `tev_counters` (144, -0.73 ns). Each needs a register stage in the RTL. The figures come from `syn/pnr_report.sh WORK cts` on the layout of `make pnr`. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
