@@ -128,11 +128,11 @@ of them. On two cores we expect CI to take about 50 minutes. `make test` alone t
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.46 % | `make test` (`top_target_dead_time`) |
 | the same, two independent stages (for comparison) | none | 2.18 % | `make test` (`top_target_dead_time`) |
 | `busy` outside the model's window, every top-level test | never | never | `make test` |
-| standard-cell area against SRAM macro area | below 40 % | 45.3 % (2.116 mm2 of cells, 4.677 mm2 of macros, 21,298 flops) | `make synth` |
+| standard-cell area against SRAM macro area | below 40 % | 45.3 % (2.120 mm2 of cells, 4.677 mm2 of macros, 21,298 flops) | `make synth` |
 | worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +2.78 ns, 0 failing endpoints | `make sta` |
 | worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +4.47 ns, 0 failing endpoints | `make sta` |
 | worst hold slack before placement, slow / fast corner | not negative after layout | -0.76 ns / -0.29 ns, 1,113 / 1,112 failing endpoints, all at SRAM inputs under an ideal clock | `make sta` |
-| RTL lines hit over every test (a line counts when every branch on it is hit) | at least 90 % | 97.9 % (2,296 of 2,346) | `make coverage` |
+| RTL lines hit over every test (a line counts when every branch on it is hit) | at least 90 % | 98.3 % (2,307 of 2,348) | `make coverage` |
 | cover points of the test plan hit | all | 207 of 207 | `make coverage` |
 | mutants killed or proved equivalent | all, at most two waived | 140 rows: 134 killed, 4 proved equivalent from reset with eqy (M063, M077, M097, M123), 2 waived (M011, M119) | `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (one bounded at 10 cycles) | `make formal` |
