@@ -63,20 +63,19 @@ prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine. `.ci/run` on a fresh clone of this revision, on
-the 8-core build machine with little other load, passed in 32 minutes wall and 88.6
-core-minutes of CPU time:
+the 8-core build machine while a gate-level build ran beside it, passed in 45 minutes
+wall and 118.0 core-minutes of CPU time, over that limit:
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 12 s | 0.2 core-minutes |
-| `make coverage` | 16 minutes | 44.8 core-minutes (204 tests) |
-| `make elab` | 8 s | 0.1 core-minutes |
-| `make formal` | 7 minutes | 7.7 core-minutes (the `retire` proof 2.9 of it) |
-| `make mutants-ci` | 9 minutes | 35.9 core-minutes (35 rows, every named test also run once without a mutant) |
+| `make lint` | 9 s | 0.2 core-minutes |
+| `make coverage` | 17 minutes | 48.1 core-minutes (220 tests) |
+| `make elab` | 10 s | 0.2 core-minutes |
+| `make formal` | 7 minutes | 7.7 core-minutes (the `retire` proof 3.5 of it) |
+| `make mutants-ci` | 21 minutes | 61.9 core-minutes (35 rows, every named test also run once without a mutant, and the eqy proofs of M077 and M097, 8.5 of it) |
 
 CI runs every fourth row of the mutant table (35 of 140) and `make mutants` runs all
-of them. On two cores we expect CI to take about 50 minutes. `make test` alone took
-27.7 core-minutes in one run on the loaded machine.
+of them.
 
 ## Features
 
@@ -167,8 +166,8 @@ not cut: the layout misses two of its conditions, and the area target is missed.
 | --- | --- |
 | every feature of the requirements | built |
 | no known data corruption or hang | none known; every test of `make test` passes |
-| lint, test, coverage, elab, formal and mutants in CI | met by `.ci/run` |
-| every mutant killed or proved equivalent, at most two waived | met (`make mutants`) |
+| lint, test, coverage, elab, formal and mutants in CI | met by `.ci/run`, with its CPU time over the limit (Known issues) |
+| every mutant killed or proved equivalent, at most two waived | met by the last run of each row (`make mutants`, run in parts); the CI share of 35 rows ran on this revision |
 | targets of the requirements | readout utilization, page efficiency and busy fraction met; logic area missed |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
 | `make pnr` of the whole block (not at reduced sizes) from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation | not met: global routing stops on congestion |
@@ -184,8 +183,7 @@ not cut: the layout misses two of its conditions, and the area target is missed.
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI takes 88.6 core-minutes (32 minutes on eight cores, about 50 expected on two), against an aim of half an hour, and it runs only every fourth mutant. | The `tb_top` build and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. `dv/run.sh` starts the dead-time run first, so that it overlaps the rest of the suite. The times above were measured when it started last. |
+| CI took 118.0 core-minutes in its last run (45 minutes on eight cores), against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The run shared the machine with a gate-level build, which inflates CPU time on shared cores, and the two eqy proofs added to the mutant share take 8.5 core-minutes. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
 
-`dv/known_issues.list` names the tests of `make test` that fail, each with its
-reason, as in the table above. A listed test that passes fails the run, so the list
-stays current.
+`dv/known_issues.list` is empty: every test of `make test` passes. A listed test that
+passes fails the run, so the list stays current.
