@@ -267,9 +267,10 @@ What was run
 
 The last complete run is that of ``.ci/run`` on a fresh clone of the present RTL
 (see the README for its times). ``make coverage`` ran every test of
-``dv/*/tests.list`` (204, of which 58 top-level) and all of them passed, with the
-busy check on in every top-level test. The runs below came before it and are kept
-for the failures they found.
+``dv/*/tests.list`` (220, of which 73 top-level) and all of them passed, with the
+busy check on in every top-level test, and measured the three targets again with the
+same figures as below (3.53 %, 99.90 %, 89.98 %). The runs below came before it and
+are kept for the failures they found.
 
 The whole top-level suite was run with ``dv/run.sh -k '^top_' -j 2`` (58 tests),
 with the busy check failing on any cycle outside the bounds. 51 passed and seven
