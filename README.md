@@ -183,7 +183,7 @@ not cut: the layout misses two of its conditions, and the area target is missed.
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI took 118.0 core-minutes in its last run (45 minutes on eight cores), against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The run shared the machine with a gate-level build, which inflates CPU time on shared cores, and the two eqy proofs added to the mutant share take 8.5 core-minutes. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
+| CI took 118.0 core-minutes in its last run (45 minutes on eight cores), against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The mutant share grew from 35.9 to 61.9 core-minutes since the run before, of which the two eqy proofs are 8.5; the rest was not broken down. `make coverage` took 48.1 core-minutes in that run and 53.8 in a second run on the quiet machine, so the load beside the run does not explain the total. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
 
 `dv/known_issues.list` is empty: every test of `make test` passes. A listed test that
 passes fails the run, so the list stays current.
