@@ -63,16 +63,16 @@ prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine. `.ci/run` on a fresh clone of this revision, on
-the 8-core build machine while a gate-level build ran beside it, passed in 45 minutes
-wall and 118.0 core-minutes of CPU time, over that limit:
+the 8-core build machine with no other load, passed in 37 minutes wall and 106.7
+core-minutes of CPU time, over that limit:
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 9 s | 0.2 core-minutes |
-| `make coverage` | 17 minutes | 48.1 core-minutes (220 tests) |
-| `make elab` | 10 s | 0.2 core-minutes |
-| `make formal` | 7 minutes | 7.7 core-minutes (the `retire` proof 3.5 of it) |
-| `make mutants-ci` | 21 minutes | 61.9 core-minutes (35 rows, every named test also run once without a mutant, and the eqy proofs of M077 and M097, 8.5 of it) |
+| `make lint` | 13 s | 0.2 core-minutes |
+| `make coverage` | 18 minutes | 53.8 core-minutes (220 tests) |
+| `make elab` | 11 s | 0.2 core-minutes |
+| `make formal` | 4 minutes | 4.1 core-minutes |
+| `make mutants-ci` | 15 minutes | 48.4 core-minutes (35 rows, every named test also run once without a mutant, and the eqy proofs of M077 and M097) |
 
 CI runs every fourth row of the mutant table (35 of 140) and `make mutants` runs all
 of them.
@@ -183,7 +183,7 @@ not cut: the layout misses two of its conditions, and the area target is missed.
 | The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI took 118.0 core-minutes in its last run (45 minutes on eight cores), against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The mutant share grew from 35.9 to 61.9 core-minutes since the run before, of which the two eqy proofs are 8.5; the rest was not broken down. `make coverage` took 48.1 core-minutes in that run and 53.8 in a second run on the quiet machine, so the load beside the run does not explain the total. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. |
+| CI took 106.7 core-minutes on the quiet build machine (37 minutes on eight cores), and 118.0 in a run beside a gate-level build, against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The two eqy proofs added to the mutant share take about 8.5 core-minutes, and the 16 new top-level tests and the coverage run grew the test time. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. The share of each was not broken down further. |
 
 `dv/known_issues.list` is empty: every test of `make test` passes. A listed test that
 passes fails the run, so the list stays current.
