@@ -28,7 +28,7 @@ package tev_pkg;
       NumPages: 512,
       NumSlots: 8,
       LineFifoDepth: 4,
-      SparePages: 2,
+      SparePages: 4,
       MaxCapWords: 2048,
       ReadBurst: 4,
       MemReadLatency: 4,
@@ -52,7 +52,11 @@ package tev_pkg;
   localparam int unsigned LineWidth = 64;
   localparam int unsigned WordsPerLine = LineWidth / LinkWordWidth;
   localparam int unsigned WordsPerPage = WordsPerLine * TevCfgDefault.PageLines;
-  localparam int unsigned PagesPerSecMax = TevCfgDefault.MaxCapWords / WordsPerPage;
+  localparam int unsigned PageWordShift = $clog2(WordsPerPage);
+  // A section with data also holds its close line, four words at line 0 of its
+  // first page.
+  localparam int unsigned PagesPerSecMax =
+      (TevCfgDefault.MaxCapWords + WordsPerLine + WordsPerPage - 1) / WordsPerPage;
   localparam int unsigned ClaimWidth = $clog2(PagesPerSecMax + 1);
   localparam int unsigned PageCountWidth = $clog2(TevCfgDefault.NumPages + 1);
   localparam int unsigned TimeWidth = 16;  // bunch-strobe time stamps and windows
@@ -221,11 +225,34 @@ package tev_pkg;
     sec_flags_t flags;
   } sec_desc_t;
 
+  // Record of a close, kept in the descriptor store. The length, CRC and flags of a
+  // section with data are in its close line instead.
   typedef struct packed {
-    slot_t     slot;
-    sec_desc_t desc;
-    claim_t    claim_return;  // pages of the claim left unused
+    logic       has_data;    // a close line sits at line 0 of first_page
+    page_t      first_page;  // meaningful with has_data
+    sec_flags_t flags;       // of a section without data, zero with has_data
+  } sec_rec_t;
+
+  typedef struct packed {
+    slot_t    slot;
+    sec_rec_t rec;
+    claim_t   claim_return;  // pages of the claim left unused
   } sec_close_t;
+
+  // Line 0 of the first page of a section with data
+  typedef struct packed {
+    logic [LineWidth-$bits(sec_flags_t)-SecLenWidth-$bits(crc_t)-1:0] zero;
+    sec_flags_t                                                       flags;
+    sec_len_t                                                         len;
+    crc_t                                                             crc;
+  } close_line_t;
+
+  // Pages claimed for a link with the given cap: its payload and the close line
+  function automatic claim_t claim_of_cap(sec_len_t cap);
+    logic [SecLenWidth:0] words;
+    words = (SecLenWidth + 1)'(cap) + (SecLenWidth + 1)'(WordsPerLine + WordsPerPage - 1);
+    return claim_t'(words >> PageWordShift);
+  endfunction
 
   typedef struct packed {
     slot_t  slot;
