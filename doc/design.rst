@@ -186,11 +186,12 @@ crossing after another, and its backlog grows although no single wait exceeds el
 cycles. With the fullest FIFO served first, a link that falls behind gains level and
 is served ahead of the links it queued behind.
 
-A link completes at most one line every four cycles. A completed line waits in the
-assembly register until the four-line FIFO has room, so at full rate a line must be
-written within sixteen cycles of completing, and a link whose FIFO holds four lines
-must be served within three cycles. An assertion in ``tev_mem_arb`` checks the
-second form.
+Within a section a link completes at most one line every four cycles. A completed
+line waits in the assembly register until the four-line FIFO has room, so at full
+rate a line must be written within sixteen cycles of completing, and a link whose
+FIFO holds four lines must be served within three cycles. An assertion in
+``tev_mem_arb`` checks the second form. Close lines and page waits change this at
+the end of short sections (see Line FIFO bound).
 
 Read data returns four cycles after the read is granted: pin flops, macro, one
 capture register and an output register. DOUT of the read bank passes an 8:1
@@ -208,7 +209,7 @@ a ring never overflows. A ring is a 6-bit head and a 7-bit count, and a page is
 pushed at head plus count of the ring of its own residue. Free-list reads rotate
 over the rings that hold pages, through an 8-way round-robin arbiter. A four-deep
 prefetch queue runs ahead of the reads, so the allocator grants one page a cycle,
-round robin over the links that hold fewer than two spare pages. The next table is a
+round robin over the links that hold fewer than four spare pages. The next table is a
 single-port macro shared by the links' chain writes and the builder's next reads
 through one round-robin arbiter.
 
@@ -235,9 +236,11 @@ whose run clear refills the free list while the links keep their spares, and ano
 that keeps the prefetch queue, both fail the ownership invariant with a page that
 has two owners.
 
-A section starts in a spare page, and the link asks for a new spare at once. Two
-spares give the refill a page-fill time to arrive even when a section ends just past a
-page crossing and the next one follows at once. The claim of a page is charged when
+A section starts in a spare page, and the link asks for a new spare at once. Four
+spares cover one-word sections on all twelve links in phase (see Line FIFO bound),
+and more than two already give the refill a page-fill time to arrive when a section
+ends just past a page crossing and the next one follows at once. The claim of a page
+is charged when
 the refill is granted. Charging it when the section starts to fill the page would
 count a page still owed to a link as available, which the page-ownership model shows
 can take the reserve below zero.
@@ -247,11 +250,12 @@ Link receiver
 
 ``tev_link_parse`` classifies words, checks headers against the expected event from
 ``tev_mec`` and keeps the section state, flags and CRC. ``tev_link_store`` packs four
-words into a line, holds the line FIFO, the current page and the two spares, writes
-the chain entry at every page crossing and passes the closes to the descriptor store
-in order. A line FIFO entry is its data and a mark for the first line of a section.
-The write stage counts the lines of the section, so it knows the line number and
-when a page is crossed.
+words into a line, holds the line FIFO, the current page and four spare pages,
+writes the chain entry at every page crossing, writes the close line of every section
+with data and passes the closes to the descriptor store in order. A line FIFO entry
+is its data and a mark for a close line. The write stage counts the lines of the open
+section, so it knows the line number and when a page is crossed, and the first data
+line after a close line starts the next section.
 
 The bunch check is done as ``header bc - offset``, plus ``ORBIT_LEN`` on a borrow,
 compared with the trigger bunch counter. This is the same rule as the forward one of
@@ -280,12 +284,25 @@ it known whether the event is in the mask and before its deadline.
 Closes
 ~~~~~~
 
-Every close goes into a record FIFO (slot, flags, mask bit, data bit). A close with
-data also puts its length and CRC into a data FIFO, and its first page once its last
-line and chain write are done. The record at the head goes to the descriptor store
-when it has no data, or when its data entry is done. All closes of a link therefore
-keep queue order, and a run of empty sections or masked events never stalls the
-link (R10).
+A section with data starts at line 1 of a spare page and keeps line 0 free. The
+parser adds the two END words to the CRC in the two cycles after the close, and in
+the second it hands length, CRC and flags to the store, which loads them as the close
+line into the assembly register. The last partial line of the section has left the
+register by then. The close line goes through the line FIFO behind the section's
+data, and the write stage sends it to line 0 of the first page. Like a page crossing,
+it waits for a pending chain write, so a close line taken by the arbiter means that
+the whole section is in memory.
+
+Every close goes into one record FIFO of eight entries, so all closes of a link keep
+queue order and a run of empty sections or masked events never stalls the link
+(R10). An entry holds the slot, a data bit, a 9-bit field and a page count. A close
+without data keeps its mask bit and flags in the field and is ready at once. A close
+with data is pending until its close line is written. While that close line waits at
+the head of the line FIFO, the oldest pending record loads the first page into its
+field and the pages used into its count, both final by then. The head record goes to
+the descriptor store when it is not pending, and its unused claim is computed there
+from ``LINK_CAP``. Length, CRC and flags of a section with data never wait in the
+link, which removed the eight-entry queue of closes with data (424 flops).
 
 Close bound
 ~~~~~~~~~~~
@@ -297,8 +314,8 @@ come back to a link while that link still holds its record. A link therefore nev
 holds more than ``NumSlots`` (8) records, and a record FIFO of eight entries can
 never overflow.
 
-We size both FIFOs for the case in which every link closes overdue events at once
-behind the slowest descriptor store service:
+Eight entries are also needed. When every link closes overdue events at once behind
+the slowest descriptor store service:
 
 * Each dead link closes its eight overdue events in eight consecutive cycles, so
   the twelve links ask for 96 closes within eight cycles.
@@ -311,23 +328,87 @@ behind the slowest descriptor store service:
   pushed after eight cycles, when at most two of its closes have been taken, so six
   or more records of a link wait at once and a queue of fewer than eight can fill.
 
-A close with data needs a stored word, so two of them are at least four cycles
-apart (HEADER, two header words, one payload word, and the next HEADER closes the
-section with NO_END). Under the same service a waiting close is taken about once in
-eight cycles (four links and an L0 write every second cycle), so closes with data
-pile up as fast as records do. The store gives no rate per link that would bound
-them lower, so the data FIFO also has ``NumSlots`` entries. With four entries it
-overflowed in the unit test ``link_rx_close_burst`` (one-word sections every four
-cycles against a store that takes a close after eight cycles of waiting).
-
-Assertions in ``tev_link_store`` check that no record and no close with data is
-pushed into a full FIFO, and that data entries never outnumber records. They are on
-in every test, among them ``link_rx_close_burst``, ``link_rx_empty_burst``,
-``link_rx_back_to_back``, ``top_r10_empty_sections`` and ``top_r10_dead_links``.
+Assertions in ``tev_link_store`` check that no record is pushed into a full FIFO and
+that a close line at the head of the line FIFO always has its pending record. They
+are on in every test, among them ``link_rx_close_burst`` (eight one-word sections
+every four cycles against a store that takes a close after eight cycles of waiting),
+``link_rx_empty_burst``, ``link_rx_back_to_back``, ``top_r10_empty_sections`` and
+``top_r10_dead_links``.
 
 The two END words are added to the CRC after the close, in two cycles through the
 same 16-bit step as the payload, while the next section is still in its header. This
 saves the 32-bit constant append that a close in one cycle would need.
+
+Line FIFO bound
+~~~~~~~~~~~~~~~
+
+A finished line waits in the assembly register until the four-entry FIFO has room,
+and the FIFO head is written once it has a page and its bank. A link loses data when
+a stored word or a close line finds the assembly register holding a finished line
+that the FIFO cannot take. ``tev_link_store`` asserts both cases, and these two
+assertions are the overflow check. The FIFO and the assembly register give five
+places for lines that wait for a page or a bank.
+
+Lines no longer arrive one every four cycles. At a close with data the last partial
+line is finished at once, the close line follows two cycles later, and the next
+section can store its first word three cycles after the close. A section of one word
+therefore brings two lines and needs a fresh page. The worst case is twelve links in
+phase sending one-word sections back to back for all eight slots, with ``LINK_CAP``
+124 so that the claim is one page and every event is admitted. A section takes
+``P = 6`` cycles when it ends on its END pair and ``P = 4`` when the next HEADER
+closes it (NO_END).
+
+* The allocator grants one page a cycle, round robin over the links that ask. Twelve
+  links use ``12 / P``, two or three pages a cycle, so after the first sections every
+  link asks all the time and the last link in the rotation gets its ``k``-th refill
+  about ``12 k`` cycles after its first section.
+* With ``S`` spares, section ``j`` (from 0) of that link starts at ``j P`` and finds
+  its page at ``12 (j - S + 1)``, so it waits ``max(0, 12 (j - S + 1) - j P)``
+  cycles. A waiting section holds its data and close lines, and every later section
+  that has started holds two more.
+* Grants rotate over the residues, so the sections of different links start in
+  different banks as far as eight banks allow, and a line waits about one cycle for
+  another link. A read burst keeps a bank only while no FIFO holds three lines. The
+  tests below include these waits.
+* A ninth section needs the slot of the first event, which returns only after that
+  fragment (at least three words per link) has been read out. By then every link has
+  had three more refills, so the burst of eight is the worst case.
+
+.. list-table:: Last link in the rotation, one-word sections on all twelve links
+   :header-rows: 1
+
+   * - spares
+     - END pair: longest page wait, lines held
+     - NO_END: longest page wait, lines held
+   * - 2
+     - 30 cycles, 6
+     - 44 cycles, 8
+   * - 3
+     - 18 cycles, 4
+     - 32 cycles, 6
+   * - 4
+     - 6 cycles, 2
+     - 20 cycles, 4
+
+Two or three spares overflow the five places. Four spares leave one place for a bank
+wait, so a link holds four spares (``SparePages``) and ``PAGES.FREE`` reads 464 at
+idle. The unit tests ``link_burst_end`` and ``link_burst_no_end`` run both bursts on
+twelve ``tev_link_rx`` with the page allocator, the memory arbiter, read bursts of
+four lines at half a line a cycle and a descriptor store model that takes one close
+a cycle per macro. They check every close line, data line and record, and the
+overflow assertions are on. They measured at most 2 lines (END pair) and 4 lines
+(NO_END) held by one link. Built with three spares the NO_END burst loses a close
+line, and with two spares both bursts do.
+
+The unused claim returns with the record, so the specification's return bound of 48
+cycles after the closing word covers the page wait as well. The close line enters
+the assembly register three cycles after the closing word is presented (input
+register, close, two CRC steps), is written after the page wait and one bank wait,
+and the record then waits for its descriptor macro. In the two burst tests the
+record was taken at most 12 (END pair) and 25 (NO_END) cycles after the closing word,
+and the tests fail above 48. This leaves 23 cycles for the descriptor store and the
+busy counts in the NO_END burst. A bound for the descriptor store under a burst of
+one-word sections together with overdue closes of other links has not been derived.
 
 Clock gates
 ~~~~~~~~~~~
@@ -337,11 +418,29 @@ Storage that is written in few cycles and read through a multiplexer is held in
 is a ``tev_clock_gate`` and flops on the gated clock, which removes the write-enable
 multiplexer in front of every flop, about 16 um2 a bit against 27 um2 for a gate.
 The gated groups are the four lanes of the assembly register, every entry of the
-line FIFO and of both close FIFOs (``tev_gated_fifo`` and the data FIFO), the three
-header fields of the parser, and the previous page register. The current and first
-page registers are reset, so they keep an enable on ``clk``. The PDK has no flop
-without reset, so the hierarchical unit synthesis gives every ``tev_gated_reg`` its
-own tie cell for the reset pin, about 250 um2 a link.
+line FIFO, of the spare ring and of the record FIFO, the three header fields of the
+parser, and the previous page register. The current and first page registers are
+reset, so they keep an enable on ``clk``. The PDK has no flop without reset, so the
+hierarchical unit synthesis gives every ``tev_gated_reg`` its own tie cell for the
+reset pin, about 250 um2 a link.
+
+A gate enable must settle before the clock goes low, and the block placement missed
+that on the links' enables that came through the header check and the arbiter's
+ready. Every enable in a link now comes from flops through a few gates, and most of
+them open early, in every cycle in which the register may have to load:
+
+* the tail entry of the line FIFO and of the record FIFO, and the free entry of the
+  spare ring, because they hold nothing before the push or the grant moves the
+  pointer;
+* the assembly lanes past the word count, for the same reason, and lane 0 of a
+  finished line, which keeps its word through a data multiplexer unless the line
+  leaves;
+* the previous page register while no chain write is pending, so that it still holds
+  the page left at a crossing;
+* the record of the oldest pending close while its close line waits at the head of
+  the line FIFO, when first page and page count are already final;
+* the parser's header fields on the word class and state alone, because a field
+  loaded without a capture is loaded again before its next use.
 
 ``tev_clock_gate`` is the PDK's latch-based gate ``sg13g2_lgcp_1`` in synthesis and
 a latch that is open while ``clk`` is low, followed by an AND, in simulation. In RTL

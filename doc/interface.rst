@@ -294,13 +294,53 @@ Section closes
 ~~~~~~~~~~~~~~
 
 Every event a link takes off its queue gets exactly one close, with or without a
-section, and a link passes its closes to the descriptor store in queue order. A close
-with data waits for the last line and chain write of its section, and every close
-waits for the descriptor store, while the link goes on taking words. A link holds a
-close without data for each of the eight slots, so twelve links closing empty
-sections or events outside their masks back to back never lose a close and never
-stall. Up to eight closes with data of one link can wait at once. The design notes give
-the bound, and an assertion checks that no close is dropped.
+section, and a link passes its closes to the descriptor store in queue order. A
+section with data keeps line 0 of its first page free, so its payload starts at line 1
+of that page, and a section of ``n`` payload words uses ``ceil((n + 4) / 128)``
+pages. At the close the link writes the close line to line 0 of the first page,
+after the last data line of the section.
+
+.. list-table:: Close line, line 0 of the first page of a section with data
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - section CRC (see below)
+   * - 43:32
+     - length in payload words
+   * - 51:44
+     - section flags
+   * - 63:52
+     - zero
+
+The record of a close goes to the descriptor store only after its close line has
+been written to event memory and every chain write of the section has been taken.
+
+.. list-table:: Close record
+   :header-rows: 1
+
+   * - field
+     - value
+   * - slot
+     - slot of the event
+   * - has_data
+     - the section stored words and has a close line
+   * - first_page
+     - first page of the section, meaningful with has_data
+   * - flags
+     - section flags of a close without data, zero with has_data
+   * - claim_return
+     - unused claim: ``ceil((LINK_CAP + 4) / 128)`` less the pages used, or the whole
+       claim for a close without data, or zero for a link outside the event's mask
+
+Every close waits for the descriptor store, and a close with data also waits for its
+close line, while the link goes on taking words. A link holds up to eight closes (one
+for each slot), with or without data, so twelve links closing empty sections or
+events outside their masks back to back never lose a close and never stall. The
+design notes give the bound, and an assertion checks that no close is dropped. A
+link reset writes a close line that is still queued and then passes its record on.
+Run clear and ``rst_n`` drop it with the rest of the link state.
 
 Section CRC and flags
 ~~~~~~~~~~~~~~~~~~~~~

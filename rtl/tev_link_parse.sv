@@ -25,9 +25,10 @@ module tev_link_parse #(
     output tev_pkg::sec_flags_t close_flags,
     output logic                close_enabled,
     output logic                close_data,     // the section stored words
-    output logic                data_valid,     // length and CRC of the last close with data
+    output logic                data_valid,     // close line of the last close with data
     output tev_pkg::sec_len_t   data_len,
     output tev_pkg::crc_t       data_crc,
+    output tev_pkg::sec_flags_t data_flags,
     output tev_pkg::link_ev_t   events,
     output tev_pkg::fsm_state_t fsm
 );
@@ -500,6 +501,7 @@ module tev_link_parse #(
   assign data_valid = finish == 2'd2;
   assign data_len = sec_len;
   assign data_crc = tev_crc_pkg::crc32_final(crc_step);
+  assign data_flags = sec_flags;
 
   assign word_data = in_data;
   assign word_first = sec_len == '0;
@@ -569,12 +571,22 @@ module tev_link_parse #(
   end
 
   // HEADER FIELDS
-  // Each field is clocked only when its word is captured.
+  // Each field is clocked when its word may be captured. The gate enables leave out
+  // the header check and reset_req, so they come from the input register and the
+  // state. A field loaded without a capture is loaded again before it is next used.
+  logic header_load;
+  logic evt_low_load;
+  logic bc_load;
+
+  assign header_load  = word_header && state != StReset;
+  assign evt_low_load = word_payload && state == StHeader1;
+  assign bc_load      = word_payload && state == StHeader2;
+
   tev_gated_reg #(
       .data_t(header_high_t)
   ) u_header (
       .clk   (clk),
-      .enable(capture_header),
+      .enable(header_load),
       .d     ({in_data[7:0], in_data[11:8] == 4'h0}),
       .q     ({header_evt_high, header_high_ok})
   );
@@ -583,7 +595,7 @@ module tev_link_parse #(
       .data_t(link_word_t)
   ) u_evt_low (
       .clk   (clk),
-      .enable(capture_evt_low),
+      .enable(evt_low_load),
       .d     (in_data),
       .q     (header_evt_low)
   );
@@ -592,7 +604,7 @@ module tev_link_parse #(
       .data_t(header_bc_t)
   ) u_bc (
       .clk   (clk),
-      .enable(capture_bc),
+      .enable(bc_load),
       .d     ({bunch_back, bunch_ok}),
       .q     ({header_bc_back, header_bc_ok})
   );
@@ -643,6 +655,23 @@ module tev_link_parse #(
 
   assert property (finish == 2'd1 |-> !adv || !close_data)
   else $error("tev_link_parse: close with data while a close CRC is finished");
+
+  assert property (capture_header |-> header_load)
+  else $error("tev_link_parse: header word captured with its gate closed");
+
+  assert property (capture_evt_low |-> evt_low_load)
+  else $error("tev_link_parse: event counter word captured with its gate closed");
+
+  assert property (capture_bc |-> bc_load)
+  else $error("tev_link_parse: bunch counter word captured with its gate closed");
+
+  // The close line takes the flags of the close with data two cycles before.
+  assert property (data_valid |-> $past(
+      adv && close_data, 2
+  ) && data_flags == $past(
+      close_flags, 2
+  ))
+  else $error("tev_link_parse: close line flags differ from the close");
 
   assert property (stray_total <= 6'((1 << DebtWidth) - 1) + 6'd1)
   else $error("tev_link_parse: stray count debt overflow");

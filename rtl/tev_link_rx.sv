@@ -56,6 +56,7 @@ module tev_link_rx #(
   logic                data_valid;
   tev_pkg::sec_len_t   data_len;
   tev_pkg::crc_t       data_crc;
+  tev_pkg::sec_flags_t data_flags;
   logic                store_idle;
 
   // PARSER
@@ -88,6 +89,7 @@ module tev_link_rx #(
       .data_valid   (data_valid),
       .data_len     (data_len),
       .data_crc     (data_crc),
+      .data_flags   (data_flags),
       .events       (events),
       .fsm          (fsm)
   );
@@ -115,6 +117,7 @@ module tev_link_rx #(
       .data_valid   (data_valid),
       .data_len     (data_len),
       .data_crc     (data_crc),
+      .data_flags   (data_flags),
       .idle         (store_idle),
       .page_req     (page_req),
       .page_grant   (page_grant),

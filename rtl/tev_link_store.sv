@@ -1,4 +1,4 @@
-// Link line packing, line FIFO, page write stage and ordered section closes.
+// Link line packing, line FIFO, page write stage, close lines and ordered section closes.
 module tev_link_store #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
@@ -23,6 +23,7 @@ module tev_link_store #(
     input  logic                                 data_valid,
     input  tev_pkg::sec_len_t                    data_len,
     input  tev_pkg::crc_t                        data_crc,
+    input  tev_pkg::sec_flags_t                  data_flags,
     output logic                                 idle,
     // spare refills
     output logic                                 page_req,
@@ -46,41 +47,59 @@ module tev_link_store #(
   import tev_pkg::*;
 
   localparam int unsigned LaneWidth = $clog2(WordsPerLine + 1);
-  localparam int unsigned SecLinesWidth = $clog2(TevCfgDefault.MaxCapWords / WordsPerLine + 1);
-  localparam int unsigned SpareWidth = $clog2(Cfg.SparePages + 1);
+  // lines of a section at the largest cap, line 0 included
+  localparam int unsigned SecLinesWidth = $clog2(TevCfgDefault.MaxCapWords / WordsPerLine + 2);
+  localparam int unsigned LineDepth = Cfg.LineFifoDepth;
+  localparam int unsigned LinePtrWidth = (LineDepth > 1) ? $clog2(LineDepth) : 1;
+  localparam int unsigned SpareDepth = Cfg.SparePages;
+  localparam int unsigned SparePtrWidth = (SpareDepth > 1) ? $clog2(SpareDepth) : 1;
+  localparam int unsigned SpareWidth = $clog2(SpareDepth + 1);
   localparam int unsigned RecordDepth = Cfg.NumSlots;
-  localparam int unsigned DataDepth = RecordDepth;  // closes with data waiting at once
-  localparam int unsigned DataPtrWidth = $clog2(DataDepth);
-  localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
-  localparam int unsigned PageShift = $clog2(WordsPerPage);
-  localparam int unsigned LineShift = $clog2(WordsPerLine);
+  localparam int unsigned RecordPtrWidth = $clog2(RecordDepth);
+  localparam int unsigned RecordCountWidth = $clog2(RecordDepth + 1);
+  localparam int unsigned FlagsWidth = $bits(sec_flags_t);
 
   typedef logic [SecLinesWidth-1:0] sec_lines_t;
 
   typedef struct packed {
-    logic       first;  // first line of a section
+    logic       close;  // close line of a section, written to line 0 of its first page
     line_data_t data;
   } line_entry_t;
 
+  if (RecordDepth != 1 << RecordPtrWidth) begin : g_depth_check
+    $error("tev_link_store: NumSlots must be a power of two");
+  end
+  if (FlagsWidth + 1 > PageWidth) begin : g_field_check
+    $error("tev_link_store: a record field holds a page or the flags and mask bit");
+  end
+
   // ASSEMBLY REGISTER
-  // One line of up to four words. A full or flushed line waits here while the FIFO
-  // is full, so the register adds one line of buffering in front of the FIFO.
+  // One line of up to four words, or the close line of the section before. A finished
+  // line waits here while the FIFO is full, one more line of buffering.
   link_word_t  [WordsPerLine-1:0] assembly_word;
   logic        [   LaneWidth-1:0] assembly_count;
-  logic                           assembly_first;
-  logic                           assembly_flushed;
+  logic                           assembly_flushed;  // last line of a section, partial
+  logic                           assembly_close;
   logic                           assembly_done;
   logic                           assembly_push;
+  logic                           assembly_take;  // the word goes into lane 0 of a new line
   line_entry_t                    assembly_line;
+  line_data_t                     close_line;
   logic                           fifo_in_ready;
 
   assign assembly_done = assembly_count == LaneWidth'(WordsPerLine) ||
       (assembly_count != '0 && assembly_flushed);
-  assign assembly_push = assembly_done && fifo_in_ready && !word_hold && !word_drop;
+  assign assembly_push = assembly_done && fifo_in_ready &&
+      (assembly_close || (!word_hold && !word_drop));
+  assign assembly_take = word_valid && (assembly_count == '0 || assembly_push);
+
+  assign close_line = line_data_t'(close_line_t
+'{zero: '0, flags: data_flags, len: data_len, crc: data_crc}
+      );
 
   // Unused lanes of a partial line are sent as zero.
   always_comb begin
-    assembly_line.first = assembly_first;
+    assembly_line.close = assembly_close;
     for (int unsigned lane = 0; lane < WordsPerLine; lane++) begin
       assembly_line.data[lane*LinkWordWidth+:LinkWordWidth] =
           (LaneWidth'(lane) < assembly_count) ? assembly_word[lane] : '0;
@@ -90,325 +109,369 @@ module tev_link_store #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       assembly_count   <= '0;
-      assembly_first   <= 1'b0;
       assembly_flushed <= 1'b0;
+      assembly_close   <= 1'b0;
+    end else if (data_valid) begin
+      assembly_count   <= LaneWidth'(WordsPerLine);
+      assembly_flushed <= 1'b0;
+      assembly_close   <= 1'b1;
     end else if (word_drop) begin
       assembly_count   <= '0;
       assembly_flushed <= 1'b0;
-    end else begin
-      if (word_valid) begin
-        if (assembly_count == '0 || assembly_push) begin
-          assembly_count   <= LaneWidth'(1);
-          assembly_first   <= word_first;
-          assembly_flushed <= 1'b0;
-        end else begin
-          assembly_count <= assembly_count + 1'b1;
-        end
-      end else if (assembly_push) begin
-        assembly_count   <= '0;
+    end else if (word_valid) begin
+      if (assembly_take) begin
+        assembly_count   <= LaneWidth'(1);
         assembly_flushed <= 1'b0;
-      end else if (close_push && close_data && assembly_count != '0) begin
-        assembly_flushed <= 1'b1;
+        assembly_close   <= 1'b0;
+      end else begin
+        assembly_count <= assembly_count + 1'b1;
       end
+    end else if (assembly_push) begin
+      assembly_count   <= '0;
+      assembly_flushed <= 1'b0;
+      assembly_close   <= 1'b0;
+    end else if (close_push && close_data && assembly_count != '0) begin
+      assembly_flushed <= 1'b1;
     end
   end
 
-  // Each lane is clocked only when it takes a word.
-  logic [LaneWidth-2:0] assembly_lane;
-
-  assign assembly_lane = (assembly_count == '0 || assembly_push) ? '0
-                                                                  : assembly_count[LaneWidth-2:0];
-
+  // Lane enables come from flops only. A lane past the count holds no word, so it is
+  // loaded in every cycle the next word could go there. Lane 0 of a finished line is
+  // loaded early in the same way and keeps its word unless the line leaves.
   for (genvar lane = 0; lane < WordsPerLine; lane++) begin : g_assembly_lane
-    localparam logic [LaneWidth-2:0] Index = (LaneWidth - 1)'(lane);
+    localparam logic [LaneWidth-1:0] Index = LaneWidth'(lane);
+    logic       lane_enable;
+    link_word_t lane_word;
+
+    if (lane == 0) begin : g_first
+      assign lane_enable = data_valid || assembly_count == '0 || assembly_done;
+      assign lane_word   = assembly_take ? word_data : assembly_word[0];
+    end else begin : g_other
+      assign lane_enable = data_valid || assembly_count == Index;
+      assign lane_word   = word_data;
+    end
 
     tev_gated_reg #(
         .data_t(link_word_t)
     ) u_lane (
         .clk   (clk),
-        .enable(word_valid && assembly_lane == Index),
-        .d     (word_data),
+        .enable(lane_enable),
+        .d     (data_valid ? close_line[lane*LinkWordWidth+:LinkWordWidth] : lane_word),
         .q     (assembly_word[lane])
     );
   end
 
   // LINE FIFO
-  logic        head_valid;
-  logic        head_taken;
-  line_entry_t head;
+  // An entry is its line and the close mark. The tail entry is loaded whenever a
+  // finished line waits in the assembly register, so its gate enable comes from
+  // flops. The tail holds no line before the push, so a load without a push is lost
+  // harmlessly.
+  line_entry_t                    line_entry     [LineDepth];
+  logic        [LinePtrWidth-1:0] line_read_ptr;
+  logic        [LinePtrWidth-1:0] line_write_ptr;
+  logic        [  LevelWidth-1:0] line_count;
+  logic                           head_valid;
+  line_entry_t                    head;
+  logic                           line_accept;
 
-  tev_gated_fifo #(
-      .Depth (Cfg.LineFifoDepth),
-      .data_t(line_entry_t)
-  ) u_line_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (assembly_done && !word_hold && !word_drop),
-      .in_ready (fifo_in_ready),
-      .in_data  (assembly_line),
-      .out_valid(head_valid),
-      .out_ready(head_taken),
-      .out_data (head),
-      .level    (fifo_level)
-  );
+  assign fifo_in_ready = line_count != LevelWidth'(LineDepth);
+  assign head_valid    = line_count != '0;
+  assign fifo_level    = line_count;
 
-  // SPARE PAGES
-  page_t                  spare_page  [Cfg.SparePages];
-  logic  [SpareWidth-1:0] spare_count;
-  logic                   spare_take;
+  assign head = line_entry[line_read_ptr];
 
-  assign page_req = spare_count < SpareWidth'(Cfg.SparePages);
+  for (genvar entry = 0; entry < LineDepth; entry++) begin : g_line_entry
+    localparam logic [LinePtrWidth-1:0] Index = LinePtrWidth'(entry);
+
+    tev_gated_reg #(
+        .data_t(line_entry_t)
+    ) u_entry (
+        .clk   (clk),
+        .enable(line_write_ptr == Index && fifo_in_ready && assembly_done),
+        .d     (assembly_line),
+        .q     (line_entry[entry])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spare_count <= '0;
-    end else if (spare_take && !page_grant) begin
-      spare_count <= spare_count - 1'b1;
-    end else if (page_grant && !spare_take) begin
-      spare_count <= spare_count + 1'b1;
+      line_read_ptr  <= '0;
+      line_write_ptr <= '0;
+      line_count     <= '0;
+    end else begin
+      if (assembly_push) begin
+        line_write_ptr <= (32'(line_write_ptr) == LineDepth - 1) ? '0 : line_write_ptr + 1'b1;
+      end
+      if (line_accept) begin
+        line_read_ptr <= (32'(line_read_ptr) == LineDepth - 1) ? '0 : line_read_ptr + 1'b1;
+      end
+      if (assembly_push && !line_accept) begin
+        line_count <= line_count + 1'b1;
+      end else if (line_accept && !assembly_push) begin
+        line_count <= line_count - 1'b1;
+      end
     end
   end
 
-  // Spares shift down when one is taken and a grant fills the first empty entry.
-  always_ff @(posedge clk) begin
-    for (int unsigned index = 0; index < Cfg.SparePages; index++) begin
-      if (page_grant && SpareWidth'(index) == spare_count - SpareWidth'(spare_take)) begin
-        spare_page[index] <= grant_page;
-      end else if (spare_take && index + 1 < Cfg.SparePages) begin
-        spare_page[index] <= spare_page[index+1];
+  // SPARE PAGES
+  // A ring of spares. The entry at the write pointer is free and is loaded in every
+  // cycle the link asks for a page, because the grant comes too late in the cycle for
+  // a gate enable. A grant moves the pointer.
+  page_t                     spare_page      [SpareDepth];
+  page_t                     spare_head;
+  logic  [SparePtrWidth-1:0] spare_read_ptr;
+  logic  [SparePtrWidth-1:0] spare_write_ptr;
+  logic  [   SpareWidth-1:0] spare_count;
+  logic                      spare_take;
+
+  assign page_req   = spare_count != SpareWidth'(SpareDepth);
+  assign spare_head = spare_page[spare_read_ptr];
+
+  for (genvar entry = 0; entry < SpareDepth; entry++) begin : g_spare
+    localparam logic [SparePtrWidth-1:0] Index = SparePtrWidth'(entry);
+
+    tev_gated_reg #(
+        .data_t(page_t)
+    ) u_spare (
+        .clk   (clk),
+        .enable(page_req && spare_write_ptr == Index),
+        .d     (grant_page),
+        .q     (spare_page[entry])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_read_ptr  <= '0;
+      spare_write_ptr <= '0;
+      spare_count     <= '0;
+    end else begin
+      if (page_grant) begin
+        spare_write_ptr <= (32'(spare_write_ptr) == SpareDepth - 1) ? '0 : spare_write_ptr + 1'b1;
+      end
+      if (spare_take) begin
+        spare_read_ptr <= (32'(spare_read_ptr) == SpareDepth - 1) ? '0 : spare_read_ptr + 1'b1;
+      end
+      if (spare_take && !page_grant) begin
+        spare_count <= spare_count - 1'b1;
+      end else if (page_grant && !spare_take) begin
+        spare_count <= spare_count + 1'b1;
       end
     end
   end
 
   // WRITE STAGE
-  // A section starts at line 0 of a spare page. Its first line waits until the
-  // previous section has completed, and a page crossing waits for the chain write
-  // of the previous crossing.
-  logic       sec_active;  // a section's lines are being written
-  sec_lines_t sec_lines;  // lines written of that section
+  // The first data line of a section goes to line 1 of a spare page. Line 0 is kept
+  // for the close line, which follows the last data line. The close line and a page
+  // crossing both wait for the chain write of the previous crossing, so a written
+  // close line also means a complete chain.
+  logic       between;  // the next data line starts a section
+  sec_lines_t sec_lines;  // lines of the open section, line 0 included
+  claim_t     sec_pages;
   page_t      current_page;
   page_t      first_page;
-  logic       next_pending;
   page_t      previous_page;  // page left by the pending chain write
+  logic       next_pending;
+  logic       head_first;
   logic       crossing;
   logic       needs_spare;
-  logic       line_accept;
-  logic       sec_complete;  // last line and chain write of a section done
+  logic       close_accept;
 
-  assign crossing = !head.first && sec_lines[LineIdxWidth-1:0] == '0;
-  assign needs_spare = head.first || crossing;
+  assign head_first = !head.close && between;
+  assign crossing = !head.close && !between && sec_lines[LineIdxWidth-1:0] == '0;
+  assign needs_spare = head_first || crossing;
+  assign sec_pages = claim_t'(sec_lines[SecLinesWidth-1:LineIdxWidth]) +
+      claim_t'(sec_lines[LineIdxWidth-1:0] != '0);
 
-  assign mem_wr_valid = head_valid && (head.first ? !sec_active : !(crossing && next_pending)) &&
-      (!needs_spare || spare_count != '0);
-  assign mem_wr.page = needs_spare ? spare_page[0] : current_page;
-  assign mem_wr.line = head.first ? '0 : sec_lines[LineIdxWidth-1:0];
+  assign mem_wr_valid = head_valid && (!needs_spare || spare_count != '0) &&
+      !((crossing || head.close) && next_pending);
+  assign mem_wr.page = needs_spare ? spare_head : head.close ? first_page : current_page;
+  assign mem_wr.line = head_first ? line_idx_t'(1) : head.close ? '0 : sec_lines[LineIdxWidth-1:0];
   assign mem_wr.data = head.data;
 
   assign line_accept = mem_wr_valid && mem_wr_ready;
-  assign head_taken = line_accept;
+  assign close_accept = line_accept && head.close;
   assign spare_take = line_accept && needs_spare;
 
   assign next_wr_valid = next_pending;
-  // The page crossed to stays current until the chain write is taken, because the
-  // next crossing and the next section both wait for it.
   assign next_wr.page = previous_page;
   assign next_wr.next = current_page;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sec_active   <= 1'b0;
+      between      <= 1'b1;
       sec_lines    <= '0;
       next_pending <= 1'b0;
+      current_page <= '0;
+      first_page   <= '0;
     end else begin
       if (line_accept) begin
-        if (head.first) begin
-          sec_active <= 1'b1;
-          sec_lines  <= SecLinesWidth'(1);
+        if (head.close) begin
+          between <= 1'b1;
+        end else if (between) begin
+          between   <= 1'b0;
+          sec_lines <= SecLinesWidth'(2);
         end else begin
           sec_lines <= sec_lines + 1'b1;
         end
-      end else if (sec_complete) begin
-        sec_active <= 1'b0;
       end
       if (line_accept && crossing) begin
         next_pending <= 1'b1;
       end else if (next_wr_ready) begin
         next_pending <= 1'b0;
       end
-    end
-  end
-
-  // PAGE REGISTERS
-  // The current and first pages are reset, so they stay on clk with an enable.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      current_page <= '0;
-      first_page   <= '0;
-    end else begin
       if (spare_take) begin
-        current_page <= spare_page[0];
+        current_page <= spare_head;
       end
-      if (line_accept && head.first) begin
-        first_page <= spare_page[0];
+      if (line_accept && head_first) begin
+        first_page <= spare_head;
       end
     end
   end
 
+  // The register follows the current page while no chain write is pending, so at a
+  // crossing it keeps the page left behind without an enable from the arbiter's ready.
   tev_gated_reg #(
       .data_t(page_t)
   ) u_previous_page (
       .clk   (clk),
-      .enable(line_accept && crossing),
+      .enable(!next_pending),
       .d     (current_page),
       .q     (previous_page)
   );
 
   // CLOSE RECORDS
-  // Every close of the link keeps its order in the record FIFO. A record names a
-  // distinct slot of the event queue, so NumSlots entries never overflow. Only a close
-  // with data needs length, CRC and first page, which wait in a second FIFO: from
-  // tail to mid for the last line and chain write of the section, from mid to head
-  // for the descriptor store. The descriptor store gives no service rate that would
-  // bound these below the record count, so both FIFOs have NumSlots entries.
+  // Every close keeps its order in the record FIFO. A record names a distinct slot of
+  // the event queue, so NumSlots entries never overflow. A close with data is pending
+  // until its close line is written. Its field then holds the first page, and the
+  // pages used are kept beside it. A close without data keeps its mask bit and flags
+  // in the same field.
   typedef struct packed {
-    slot_t      slot;
-    sec_flags_t flags;
-    logic       enabled;
-    logic       has_data;
-  } close_rec_t;
+    slot_t slot;
+    logic  has_data;
+  } record_key_t;
 
   typedef struct packed {
-    sec_len_t len;
-    crc_t     crc;
-  } data_tail_t;
+    page_t  field;  // first page with data, mask bit and flags without
+    claim_t pages;  // pages used, with data
+  } record_body_t;
 
-  localparam crc_t EmptyCrc = tev_crc_pkg::crc32_final(
-      tev_crc_pkg::crc32_update16(
-          tev_crc_pkg::crc32_update16(tev_crc_pkg::Crc32Init, EndWord), EndWord)
-  );
+  record_key_t                         record_key                          [RecordDepth];
+  record_body_t                        record_body                         [RecordDepth];
+  logic         [     RecordDepth-1:0] record_pending;
+  logic         [  RecordPtrWidth-1:0] record_read_ptr;
+  logic         [  RecordPtrWidth-1:0] record_write_ptr;
+  logic         [     RecordDepth-1:0] data_pick;  // oldest pending record
+  logic         [RecordCountWidth-1:0] record_count;
+  logic                                record_free;
+  logic                                record_push;
+  logic                                record_pop;
+  logic                                close_at_head;
+  record_key_t                         record_in;
 
-  close_rec_t                             record_in;
-  logic                                   record_in_ready;
-  logic                                   record_valid;
-  close_rec_t                             record;
-  logic       [$clog2(RecordDepth+1)-1:0] record_level;
-  logic                                   close_taken;
-
-  assign record_in.slot     = close_slot;
-  assign record_in.flags    = close_flags;
-  assign record_in.enabled  = close_enabled;
+  assign record_free = record_count != RecordCountWidth'(RecordDepth);
+  assign record_push = close_push && record_free;
+  assign close_at_head = head_valid && head.close;
+  assign record_in.slot = close_slot;
   assign record_in.has_data = close_data;
 
-  tev_gated_fifo #(
-      .Depth (RecordDepth),
-      .data_t(close_rec_t)
-  ) u_record_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (close_push),
-      .in_ready (record_in_ready),
-      .in_data  (record_in),
-      .out_valid(record_valid),
-      .out_ready(close_taken),
-      .out_data (record),
-      .level    (record_level)
-  );
+  // The oldest pending record is the first pending entry from the head on, found as
+  // in a round-robin arbiter. It is used only while a close line is queued, so some
+  // record is pending then.
+  logic [RecordDepth-1:0] from_head;
+  logic [RecordDepth-1:0] pending_ahead;
 
-  // The data pointers wrap by overflow.
-  if (DataDepth != 1 << DataPtrWidth) begin : g_depth_check
-    $error("tev_link_store: NumSlots must be a power of two");
+  assign from_head = ~((RecordDepth'(1'b1) << record_read_ptr) - 1'b1);
+  assign pending_ahead = record_pending & from_head;
+  assign data_pick = (pending_ahead != '0) ? pending_ahead & ~(pending_ahead - 1'b1) :
+      record_pending & ~(record_pending - 1'b1);
+
+
+  // The tail entry is loaded in every cycle while the FIFO has room, as in the line
+  // FIFO. A pending record takes its first page and pages used while its close line
+  // waits at the head of the line FIFO, when both are already final.
+  for (genvar entry = 0; entry < RecordDepth; entry++) begin : g_record
+    localparam logic [RecordPtrWidth-1:0] Index = RecordPtrWidth'(entry);
+    logic tail_load;
+    logic capture;
+
+    assign tail_load = record_free && record_write_ptr == Index;
+    assign capture   = close_at_head && data_pick[entry];
+
+    tev_gated_reg #(
+        .data_t(record_key_t)
+    ) u_key (
+        .clk   (clk),
+        .enable(tail_load),
+        .d     (record_in),
+        .q     (record_key[entry])
+    );
+
+    // The page count loaded with a close without data is never read.
+    record_body_t body_in;
+
+    assign body_in.field = capture ? first_page : page_t'({close_enabled, close_flags});
+    assign body_in.pages = sec_pages;
+
+    tev_gated_reg #(
+        .data_t(record_body_t)
+    ) u_body (
+        .clk   (clk),
+        .enable(tail_load || capture),
+        .d     (body_in),
+        .q     (record_body[entry])
+    );
   end
-
-  sec_len_t                        data_len_q                                   [DataDepth];
-  crc_t                            data_crc_q                                   [DataDepth];
-  page_t                           data_page_q                                  [DataDepth];
-  logic       [  DataPtrWidth-1:0] data_tail;
-  logic       [  DataPtrWidth-1:0] data_mid;
-  logic       [  DataPtrWidth-1:0] data_head;
-  logic       [DataCountWidth-1:0] data_waiting;  // behind their lines
-  logic       [DataCountWidth-1:0] data_done;  // ready for the descriptor store
-  sec_len_t                        mid_len;
-  sec_lines_t                      mid_lines;
-  logic                            data_taken;
-
-  assign mid_len = data_len_q[data_mid];
-  assign mid_lines = SecLinesWidth'((32'(mid_len) + WordsPerLine - 1) >> LineShift);
-  assign sec_complete = data_waiting != '0 && sec_active && sec_lines == mid_lines && !next_pending;
-  assign close_valid = record_valid && (!record.has_data || data_done != '0);
-  assign close_taken = close_valid && close_ready;
-  assign data_taken = close_taken && record.has_data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      data_tail    <= '0;
-      data_mid     <= '0;
-      data_head    <= '0;
-      data_waiting <= '0;
-      data_done    <= '0;
+      record_read_ptr  <= '0;
+      record_write_ptr <= '0;
+      record_count     <= '0;
+      record_pending   <= '0;
     end else begin
-      if (data_valid) begin
-        data_tail <= data_tail + 1'b1;
+      if (record_push) begin
+        record_write_ptr <= record_write_ptr + 1'b1;
       end
-      if (sec_complete) begin
-        data_mid <= data_mid + 1'b1;
+      if (record_pop) begin
+        record_read_ptr <= record_read_ptr + 1'b1;
       end
-      if (data_taken) begin
-        data_head <= data_head + 1'b1;
+      if (record_push && !record_pop) begin
+        record_count <= record_count + 1'b1;
+      end else if (record_pop && !record_push) begin
+        record_count <= record_count - 1'b1;
       end
-      if (data_valid && !sec_complete) begin
-        data_waiting <= data_waiting + 1'b1;
-      end else if (sec_complete && !data_valid) begin
-        data_waiting <= data_waiting - 1'b1;
-      end
-      if (sec_complete && !data_taken) begin
-        data_done <= data_done + 1'b1;
-      end else if (data_taken && !sec_complete) begin
-        data_done <= data_done - 1'b1;
+      for (int unsigned entry = 0; entry < RecordDepth; entry++) begin
+        if (record_push && record_write_ptr == RecordPtrWidth'(entry)) begin
+          record_pending[entry] <= close_data;
+        end else if (close_accept && data_pick[entry]) begin
+          record_pending[entry] <= 1'b0;
+        end
       end
     end
   end
 
-  // Length and CRC are written at the tail, the first page at mid.
-  for (genvar entry = 0; entry < DataDepth; entry++) begin : g_data_entry
-    localparam logic [DataPtrWidth-1:0] Index = DataPtrWidth'(entry);
-
-    tev_gated_reg #(
-        .data_t(data_tail_t)
-    ) u_tail (
-        .clk   (clk),
-        .enable(data_valid && data_tail == Index),
-        .d     ({data_len, data_crc}),
-        .q     ({data_len_q[entry], data_crc_q[entry]})
-    );
-
-    tev_gated_reg #(
-        .data_t(page_t)
-    ) u_mid (
-        .clk   (clk),
-        .enable(sec_complete && data_mid == Index),
-        .d     (first_page),
-        .q     (data_page_q[entry])
-    );
-  end
-
   // CLOSE OUTPUT
-  claim_t   cap_pages;
-  claim_t   len_pages;
-  sec_len_t head_len;
+  record_key_t  head_key;
+  record_body_t head_body;
+  claim_t       cap_claim;
 
-  assign head_len = record.has_data ? data_len_q[data_head] : '0;
-  assign cap_pages = claim_t'((32'(cap) + WordsPerPage - 1) >> PageShift);
-  assign len_pages = claim_t'((32'(head_len) + WordsPerPage - 1) >> PageShift);
+  assign head_key = record_key[record_read_ptr];
+  assign head_body = record_body[record_read_ptr];
 
-  assign close.slot = record.slot;
-  assign close.desc.first_page = record.has_data ? data_page_q[data_head] : '0;
-  assign close.desc.len = head_len;
-  assign close.desc.crc = record.has_data ? data_crc_q[data_head] : EmptyCrc;
-  assign close.desc.flags = record.flags;
-  assign close.claim_return = record.enabled ? cap_pages - len_pages : '0;
+  assign cap_claim = claim_of_cap(cap);
 
-  assign idle = assembly_count == '0 && !head_valid && !sec_active && !next_pending &&
-      !record_valid && data_waiting == '0;
+  assign close_valid = record_count != '0 && !record_pending[record_read_ptr];
+  assign record_pop = close_valid && close_ready;
+
+  assign close.slot = head_key.slot;
+  assign close.rec.has_data = head_key.has_data;
+  assign close.rec.first_page = head_body.field;
+  assign close.rec.flags = head_key.has_data ? '0 : head_body.field[FlagsWidth-1:0];
+  assign close.claim_return = head_key.has_data ? cap_claim - head_body.pages :
+      head_body.field[FlagsWidth] ? cap_claim : '0;
+
+  assign idle = assembly_count == '0 && !head_valid && !next_pending && record_count == '0;
 
   // ASSERTIONS
   default clocking @(posedge clk);
@@ -424,8 +487,13 @@ module tev_link_store #(
   assert property (close_valid && !close_ready |=> close_valid && $stable(close))
   else $error("tev_link_store: close dropped or changed before it was taken");
 
-  assert property (word_valid |-> !assembly_done || fifo_in_ready)
+  // Overflow: a stored word or a close line finds the assembly register holding a
+  // finished line that the FIFO cannot take.
+  assert property (word_valid |-> !assembly_done || assembly_push)
   else $error("tev_link_store: line FIFO overflow, link word lost");
+
+  assert property (data_valid |-> assembly_count == '0 || assembly_push)
+  else $error("tev_link_store: line FIFO overflow, close line lost");
 
   assert property (word_valid && word_first |-> assembly_count == '0 || assembly_push)
   else $error("tev_link_store: section starts inside a line");
@@ -434,15 +502,18 @@ module tev_link_store #(
   assert property (!(word_valid && close_push && close_data))
   else $error("tev_link_store: word and close with data in one cycle");
 
-  // No close is ever dropped: both FIFOs have room for every slot.
-  assert property (close_push |-> record_in_ready)
+  assert property (data_valid |-> !word_valid && !word_drop && !(close_push && close_data))
+  else $error("tev_link_store: close line in the cycle of a word or close");
+
+  assert property (data_valid |-> record_pending != '0)
+  else $error("tev_link_store: close line without its record");
+
+  assert property (word_drop |-> !assembly_close)
+  else $error("tev_link_store: close line dropped with held words");
+
+  // No close is ever dropped: the record FIFO has room for every slot.
+  assert property (close_push |-> record_free)
   else $error("tev_link_store: close record dropped");
-
-  assert property (data_valid |-> 32'(data_waiting) + 32'(data_done) < DataDepth)
-  else $error("tev_link_store: close with data dropped");
-
-  assert property (32'(data_waiting) + 32'(data_done) <= 32'(record_level))
-  else $error("tev_link_store: data entry without a close record");
 
   assert property (word_hold |-> !assembly_push)
   else $error("tev_link_store: held words written");
@@ -456,15 +527,15 @@ module tev_link_store #(
   assert property (line_accept && crossing |-> !next_pending)
   else $error("tev_link_store: page crossing before the previous chain write");
 
-  assert property (line_accept && !head.first |-> sec_active)
-  else $error("tev_link_store: line of no section");
+  assert property (close_at_head |-> $onehot(data_pick))
+  else $error("tev_link_store: close line without a pending record");
 
-  assert property (sec_complete |-> !line_accept)
-  else $error("tev_link_store: section completed while writing its lines");
+  assert property (close_accept |-> !between)
+  else $error("tev_link_store: close line of a section without data lines");
 
   // The count of a finished section stays until the next one starts, and the cap may
   // have been lowered since.
-  assert property (sec_active |-> 32'(sec_lines) * WordsPerLine < 32'(cap) + WordsPerLine)
+  assert property (!between |-> 32'(sec_lines) * WordsPerLine < 32'(cap) + 2 * WordsPerLine)
   else $error("tev_link_store: section has more lines than the cap allows");
 
 endmodule

@@ -20,6 +20,7 @@ module tb_link_mem (
 
   int unsigned free_list     [$];
   int unsigned release_index;
+  int unsigned write_count;
   int unsigned grant_wait;
   int unsigned stall_run;
   logic        grant_armed;
@@ -38,6 +39,7 @@ module tb_link_mem (
         for (int line = 0; line < PageLines; line++) mem_written[page][line] = 1'b0;
       end
       release_index = 0;
+      write_count   = 0;
       spare_pages   = 0;
       used_pages    = 0;
       grant_wait    = 0;
@@ -83,23 +85,31 @@ module tb_link_mem (
       end
 
       // line writes
+      // A section starts at line 1 of a spare page, and a crossing at line 0. Line 0
+      // of a first page is the close line, written after the last data line.
       if (mem_wr_valid && mem_wr_ready) begin
-        if (mem_wr.line == 0) begin
-          if (page_state[mem_wr.page] != PageSpare)
-            error($sformatf("line 0 written to page %0d that is not a spare", mem_wr.page));
-          else begin
-            page_state[mem_wr.page] = PageUsed;
-            spare_pages--;
-            used_pages++;
-          end
-        end else begin
-          if (page_state[mem_wr.page] != PageUsed || !mem_written[mem_wr.page][mem_wr.line-1])
-            error($sformatf("line %0d of page %0d written out of order", mem_wr.line, mem_wr.page));
+        if (page_state[mem_wr.page] == PageSpare) begin
+          if (mem_wr.line > 1)
+            error($sformatf("line %0d written to spare page %0d", mem_wr.line, mem_wr.page));
+          page_state[mem_wr.page] = PageUsed;
+          page_first[mem_wr.page] = mem_wr.line == 1;
+          spare_pages--;
+          used_pages++;
+        end else if (page_state[mem_wr.page] != PageUsed) begin
+          error($sformatf("line %0d written to free page %0d", mem_wr.line, mem_wr.page));
+        end else if (mem_wr.line == 0) begin
+          if (!page_first[mem_wr.page])
+            error($sformatf("close line written to page %0d, not a first page", mem_wr.page));
+        end else if (!mem_written[mem_wr.page][mem_wr.line-1] ||
+                     (page_first[mem_wr.page] && mem_written[mem_wr.page][0])) begin
+          error($sformatf("line %0d of page %0d written out of order", mem_wr.line, mem_wr.page));
         end
         if (mem_written[mem_wr.page][mem_wr.line])
           error($sformatf("line %0d of page %0d written twice", mem_wr.line, mem_wr.page));
         mem_line[mem_wr.page][mem_wr.line] = mem_wr.data;
         mem_written[mem_wr.page][mem_wr.line] = 1'b1;
+        mem_order[mem_wr.page][mem_wr.line] = write_count;
+        write_count++;
       end
 
       // pages of checked sections return

@@ -146,8 +146,10 @@ package tb_link_rx_pkg;
     for (int index = 0; index < 8; index++) model_events[index] = 0;
   endfunction
 
+  // Pages of a section with data, or of a claim: the payload and the four words of
+  // the close line.
   function automatic int unsigned pages_of(int unsigned words);
-    return (words + WordsPerPage - 1) / WordsPerPage;
+    return (words + 4 + WordsPerPage - 1) / WordsPerPage;
   endfunction
 
   // Closes the expected event with the words in m_words and advances.
@@ -172,7 +174,8 @@ package tb_link_rx_pkg;
       crc = ref_crc_byte(crc, 8'h20);
     end
     entry.crc = ~crc;
-    entry.claim_return = ev_enabled[index] ? pages_of(cfg_cap) - pages_of(entry.len) : 0;
+    entry.claim_return = !ev_enabled[index] ?
+        0 : (entry.len == 0) ? pages_of(cfg_cap) : pages_of(cfg_cap) - pages_of(entry.len);
     expected_close.push_back(entry);
     if (ev_enabled[index]) model_events[tev_pkg::LINK_EV_SECTION]++;
     if (flags[tev_pkg::FLAG_TRUNCATED]) model_events[tev_pkg::LINK_EV_TRUNCATED]++;
@@ -385,6 +388,8 @@ package tb_link_rx_pkg;
   page_state_e page_state[NumPages];
   logic [63:0] mem_line[NumPages][PageLines];
   bit mem_written[NumPages][PageLines];
+  int unsigned mem_order[NumPages][PageLines];  // line writes before this one
+  bit page_first[NumPages];  // first page of a section, its line 0 is the close line
   logic [8:0] next_page[NumPages];
   bit next_written[NumPages];
 

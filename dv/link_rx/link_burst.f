@@ -1,0 +1,16 @@
+rtl/tev_pkg.sv
+rtl/common/tev_crc_pkg.sv
+rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
+rtl/common/tev_fifo.sv
+rtl/common/tev_rr_arb.sv
+rtl/common/tev_ram_sp.sv
+rtl/common/tev_ram_1r1w.sv
+rtl/tev_page_alloc.sv
+rtl/tev_mem_arb.sv
+rtl/tev_link_parse.sv
+rtl/tev_link_store.sv
+rtl/tev_link_rx.sv
+dv/common/tev_tb_clock.sv
+dv/common/tev_tb_report_pkg.sv
+dv/link_rx/tb_link_burst.sv
