@@ -287,8 +287,8 @@ Closes
 A section with data starts at line 1 of a spare page and keeps line 0 free. The
 parser adds the two END words to the CRC in the two cycles after the close, and in
 the second it hands length, CRC and flags to the store, which loads them as the close
-line into the assembly register. The last partial line of the section has left the
-register by then. The close line goes through the line FIFO behind the section's
+line into the assembly register. The last partial line of the section must have left
+the register by then (see Line FIFO bound). The close line goes through the line FIFO behind the section's
 data, and the write stage sends it to line 0 of the first page. Like a page crossing,
 it waits for a pending chain write, so a close line taken by the arbiter means that
 the whole section is in memory.
@@ -300,8 +300,8 @@ without data keeps its mask bit and flags in the field and is ready at once. A c
 with data is pending until its close line is written. While that close line waits at
 the head of the line FIFO, the oldest pending record loads the first page into its
 field and the pages used into its count, both final by then. The head record goes to
-the descriptor store when it is not pending, and its unused claim is computed there
-from ``LINK_CAP``. Length, CRC and flags of a section with data never wait in the
+the descriptor store when it is not pending, with its unused claim computed from
+``LINK_CAP`` and the page count. Length, CRC and flags of a section with data never wait in the
 link, which removed the eight-entry queue of closes with data (424 flops).
 
 Close bound
@@ -471,47 +471,62 @@ Flops
      - 69
    * - line FIFO, 4 x 65 bits and pointers
      - 267
-   * - spares and write stage
-     - 59
-   * - close records, 8 x 13 bits and pointers
-     - 114
-   * - closes with data, 8 x 53 bits and pointers
-     - 441
+   * - four spares and write stage
+     - 82
+   * - close records, 8 x 18 bits, pending bits and pointers
+     - 162
    * - total
-     - 1090
+     - 720
 
-The two close FIFOs take 555 flops, about as many as the old queue of eight full
-descriptors (537), because the close bound needs eight entries in both.
+The close records replaced a record FIFO of 8 x 13 bits and a queue of eight closes
+with data of 53 bits each (555 flops together). A record's 9-bit field holds the first
+page of a section with data or the mask bit and flags of a close without data, never
+both.
 
-.. list-table:: Cell area of one link receiver, ``make synth TOP=tev_link_rx SYNTH_HIERARCHICAL=1 ABC_AREA=1``, clock gates included
+.. list-table:: Cell area of one link receiver, ``make synth TOP=tev_link_rx`` (Chip area lines of its ``synth_stat.txt``), clock gates included
    :header-rows: 1
 
    * - part
      - flops
-     - um2
+     - before (um2)
+     - result (um2)
    * - parser (``tev_link_parse``)
      - 140
-     - 22,526
-   * - store: assembly, spares, write stage, closes with data
-     - 569
-     - 41,382
-   * - line FIFO
-     - 267
-     - 16,447
-   * - close records
-     - 114
-     - 7,865
+     - 22,384
+     - 22,688
+   * - line FIFO entries, 4 x 65 bits
+     - 260
+     - 12,875
+     - 12,875
+   * - close record entries, 8 x 18 bits (before 8 x 13)
+     - 144
+     - 5,371
+     - 7,606
+   * - closes with data, 8 x 62 bits
+     - 0
+     - 21,300
+     - 0
+   * - rest of the store: assembly, spares, write stage, FIFO pointers and read
+       multiplexers, close logic
+     - 176
+     - 26,011
+     - 22,826
    * - total
-     - 1090
-     - 88,220
+     - 720
+     - 87,941
+     - 65,995
 
-This is above the budget of 70,000 um2 for a link receiver with its injector lane
-(7,557 um2 with ``TOP=tev_pattern_lane``). The closes with data alone take about
-23,000 um2. The line FIFO and the assembly register are the four-line buffer that the memory
-arbiter's wait bound relies on, and the CRC, length and header fields are one of
-each. We keep these in flops because they are written every cycle by one link and a
+``syn/area.sh`` needs a macro in the report, so these figures are read from the
+report directly. "Before" is the same synthesis of the link with the queue of closes
+with data. The result is 3,550 um2 above the budget of 70,000 um2 for a link receiver
+with its injector lane (7,557 um2 with ``TOP=tev_pattern_lane``). The line FIFO and
+the assembly register are the five places of the line FIFO bound, the eight records
+are set by the close bound, and the CRC, length and header fields are one of each.
+We keep these in flops because they are written every cycle by one link and a
 shared macro would need twelve write ports. Configuration (cap, bunch offset, orbit
-length) is used straight from the register file and not copied.
+length) is used straight from the register file and not copied. One-hot FIFO
+pointers, which replace the read multiplexers by AND-OR trees, made the link 1,400
+um2 larger in this synthesis and were not kept.
 
 Descriptor store
 ----------------
