@@ -1,4 +1,4 @@
-// Descriptor store: trigger records and section descriptors in three 64x64 macros.
+// Descriptor store: trigger records and close records in three 64x64 macros.
 module tev_desc_store #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type trig_wr_t = tev_pkg::trig_wr_t,
@@ -31,8 +31,11 @@ module tev_desc_store #(
   localparam int unsigned MacroRows = 64;
   localparam int unsigned AddrWidth = $clog2(MacroRows);
   localparam int unsigned LinksPerMacro = (Cfg.NumLinks + NumMacros - 1) / NumMacros;
+  // The rows of one slot are padded to a power of two, so that the slot and the link
+  // of a done are plain fields of the row address for any count of links.
   localparam int unsigned SlotRowsWidth = $clog2(LinksPerMacro);
-  localparam int unsigned TrigRowBase = Cfg.NumSlots * LinksPerMacro;
+  localparam int unsigned SlotRows = 1 << SlotRowsWidth;
+  localparam int unsigned TrigRowBase = Cfg.NumSlots * SlotRows;
   localparam int unsigned ReadWaitLimit = 4;
   localparam int unsigned ReadWaitWidth = $clog2(ReadWaitLimit + 1);
 
@@ -92,7 +95,7 @@ module tev_desc_store #(
   end
 
   // CLOSE ARBITERS
-  // Link l writes macro l mod 3 at row slot * LinksPerMacro + l / 3.
+  // Link l writes macro l mod 3 at row slot * SlotRows + l / 3.
   logic   [    NumMacros-1:0] macro_close;
   addr_t                      close_addr  [NumMacros];
   logic   [ DescRowWidth-1:0] close_data  [NumMacros];
@@ -129,7 +132,7 @@ module tev_desc_store #(
         if (index * NumMacros + macro < NumLinks && close_pick[macro][index]) begin
           close_addr[macro] = close_addr[macro] |
               addr_t'((32'(close[index*NumMacros+macro].slot) << SlotRowsWidth) + index);
-          close_data[macro] = close_data[macro] | pack_sec_desc(close[index*NumMacros+macro].desc);
+          close_data[macro] = close_data[macro] | DescRowWidth'(close[index*NumMacros+macro].rec);
           close_claim[macro] = close_claim[macro] | close[index*NumMacros+macro].claim_return;
         end
       end
@@ -247,7 +250,7 @@ module tev_desc_store #(
   always_comb begin
     for (int unsigned link = 0; link < NumLinks; link++) begin
       done_valid[link] = pin_close[link%NumMacros] &&
-          32'(pin_addr[link%NumMacros][SlotRowsWidth-1:0]) == link / NumMacros;
+          (32'(pin_addr[link%NumMacros]) & (SlotRows - 1)) == link / NumMacros;
       done[link].slot = slot_t'(pin_addr[link%NumMacros] >> SlotRowsWidth);
       done[link].claim_return = done_claim[link%NumMacros];
     end

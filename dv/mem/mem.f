@@ -13,4 +13,5 @@ dv/mem/tb_mem_pkg.sv
 dv/mem/tb_mem_link.sv
 dv/mem/tb_mem.sv
 dv/mem/tb_desc_store.sv
+dv/mem/tb_desc_store_odd.sv
 formal/tev_page_alloc_sva.sv

@@ -1,10 +1,19 @@
 // Descriptor store testbench: random closes, trigger writes and reads against a model.
-module tb_desc_store;
+module tb_desc_store #(
+    parameter int unsigned Links = tev_pkg::TevCfgDefault.NumLinks
+);
 
   import tev_pkg::*;
   import tev_tb_report_pkg::*;
 
-  localparam tev_cfg_t Cfg = TevCfgDefault;
+  function automatic tev_cfg_t bench_cfg();
+    tev_cfg_t cfg;
+    cfg          = TevCfgDefault;
+    cfg.NumLinks = Links;
+    return cfg;
+  endfunction
+
+  localparam tev_cfg_t Cfg = bench_cfg();
   localparam int NumLinks = Cfg.NumLinks;
   localparam int NumSlots = Cfg.NumSlots;
   localparam int ReadWaitBound = 8;  // aged after 4 cycles, plus a trigger write and a gap
@@ -59,7 +68,7 @@ module tb_desc_store;
   // MODEL
   desc_rows_t       model_trig     [NumSlots];
   logic             trig_known     [NumSlots];
-  sec_desc_t        model_desc     [NumSlots] [NumLinks];
+  sec_rec_t         model_rec      [NumSlots] [NumLinks];
   logic             desc_known     [NumSlots] [NumLinks];
   longint           read_cycle     [       $];
   desc_rows_t       read_expected  [       $];
@@ -162,9 +171,14 @@ module tb_desc_store;
             rows[row]  = model_trig[rd_req.slot][row];
             known[row] = trig_known[rd_req.slot];
           end else begin
+            // rows past the last link are padding and never written
             link = 3 * (int'(rd_req.group) - 1) + row;
-            rows[row] = pack_sec_desc(model_desc[rd_req.slot][link]);
-            known[row] = desc_known[rd_req.slot][link];
+            rows[row] = '0;
+            known[row] = 1'b0;
+            if (link < NumLinks) begin
+              rows[row]  = DescRowWidth'(model_rec[rd_req.slot][link]);
+              known[row] = desc_known[rd_req.slot][link];
+            end
           end
         end
         read_cycle.push_back(cycle);
@@ -183,7 +197,7 @@ module tb_desc_store;
       end
       for (int index = 0; index < NumLinks; index++) begin
         if (close_valid[index] && close_ready[index]) begin
-          model_desc[close[index].slot][index] = close[index].desc;
+          model_rec[close[index].slot][index]  = close[index].rec;
           desc_known[close[index].slot][index] = 1'b1;
           closes_done++;
           if (close_wait[index] > max_close_wait) max_close_wait = close_wait[index];
@@ -200,10 +214,9 @@ module tb_desc_store;
   function automatic sec_close_t random_close();
     sec_close_t value;
     value.slot = slot_t'($urandom_range(NumSlots - 1));
-    value.desc.first_page = page_t'($urandom);
-    value.desc.len = sec_len_t'($urandom);
-    value.desc.crc = $urandom;
-    value.desc.flags = sec_flags_t'($urandom);
+    value.rec.has_data = 1'($urandom);
+    value.rec.first_page = page_t'($urandom);
+    value.rec.flags = sec_flags_t'($urandom);
     value.claim_return = claim_t'($urandom);
     return value;
   endfunction
@@ -288,6 +301,7 @@ module tb_desc_store;
     trig_wr = '0;
     rd_req  = '0;
     start("", "tb_desc_store");
+    $display("%0d links", NumLinks);
     clear_model();
     repeat (3) @(posedge clk);
     @(negedge clk);
