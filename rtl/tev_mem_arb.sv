@@ -41,8 +41,8 @@ module tev_mem_arb #(
   if (Cfg.NumBanks != (1 << BankSelWidth)) begin : g_banks_check
     $error("tev_mem_arb: NumBanks must be a power of two");
   end
-  if (Cfg.MemReadLatency != 4) begin : g_latency_check
-    $error("tev_mem_arb: the bank pipeline gives a read latency of 4");
+  if (Cfg.MemReadLatency != 3) begin : g_latency_check
+    $error("tev_mem_arb: the bank pipeline gives a read latency of 3");
   end
   if (Cfg.NumPages * Cfg.PageLines != Cfg.NumBanks * Cfg.BankRows) begin : g_size_check
     $error("tev_mem_arb: pages do not fill the banks");
@@ -217,39 +217,49 @@ module tev_mem_arb #(
   end
 
   // READ RETURN
-  // DOUT of the read bank passes the bank-select mux straight into one capture
-  // register, which the slow-corner clock to DOUT leaves room for. Pins, DOUT,
-  // capture and output give the four cycles.
-  line_data_t read_capture;
-  logic       pin_read_valid;
-  logic       macro_read_valid;
-  logic       capture_valid;
-  bank_t      pin_read_bank;
-  bank_t      macro_read_bank;
+  // DOUT is captured beside its bank, in a register clocked only in the cycle after
+  // that bank was read, because the slow-corner clock to DOUT leaves no time to cross
+  // the die first. The bank select follows the captures. Pins, DOUT and capture give
+  // the three cycles.
+  logic       [NumBanks-1:0] pin_read;
+  logic       [NumBanks-1:0] macro_read;
+  bank_t                     pin_read_bank;
+  bank_t                     macro_read_bank;
+  bank_t                     capture_bank;
+  line_data_t                bank_capture    [NumBanks];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pin_read_valid   <= 1'b0;
-      macro_read_valid <= 1'b0;
-      capture_valid    <= 1'b0;
-      rd_rsp_valid     <= 1'b0;
+      pin_read     <= '0;
+      macro_read   <= '0;
+      rd_rsp_valid <= 1'b0;
     end else begin
-      pin_read_valid   <= read_taken;
-      macro_read_valid <= pin_read_valid;
-      capture_valid    <= macro_read_valid;
-      rd_rsp_valid     <= capture_valid;
+      pin_read     <= bank_read;
+      macro_read   <= pin_read;
+      rd_rsp_valid <= macro_read != '0;
     end
   end
 
   always_ff @(posedge clk) begin
     pin_read_bank   <= read_bank;
     macro_read_bank <= pin_read_bank;
-    if (macro_read_valid) begin
-      read_capture <= bank_dout[macro_read_bank];
-    end
-    if (capture_valid) begin
-      rd_rsp.data <= read_capture;
-    end
+    capture_bank    <= macro_read_bank;
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_capture
+    tev_gated_reg #(
+        .data_t(line_data_t)
+    ) u_capture (
+        .clk   (clk),
+        .enable(macro_read[bank]),
+        .d     (bank_dout[bank]),
+        .q     (bank_capture[bank])
+    );
+  end
+
+  always_comb begin
+    rd_rsp      = '0;
+    rd_rsp.data = bank_capture[capture_bank];
   end
 
   // ASSERTIONS
@@ -325,13 +335,19 @@ module tev_mem_arb #(
   assert property ($onehot0(bank_read))
   else $error("tev_mem_arb: read granted at two banks");
 
+  assert property ($onehot0(macro_read))
+  else $error("tev_mem_arb: two banks captured in one cycle");
+
+  assert property (rd_rsp_valid |-> $past(macro_read) == NumBanks'(1'b1) << capture_bank)
+  else $error("tev_mem_arb: read data selected from a bank that was not read");
+
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req))
   else $error("tev_mem_arb: read dropped or changed before it was taken");
 
-  assert property (read_taken |-> ##4 rd_rsp_valid)
+  assert property (read_taken |-> ##3 rd_rsp_valid)
   else $error("tev_mem_arb: read data late");
 
-  assert property (rd_rsp_valid |-> $past(read_taken, 4))
+  assert property (rd_rsp_valid |-> $past(read_taken, 3))
   else $error("tev_mem_arb: read data without a read");
 
 endmodule

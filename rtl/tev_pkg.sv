@@ -31,7 +31,7 @@ package tev_pkg;
       SparePages: 4,
       MaxCapWords: 2048,
       ReadBurst: 4,
-      MemReadLatency: 4,
+      MemReadLatency: 3,
       NextReadLatency: 3,
       DescReadLatency: 3,
       OutFifoDepth: 2,

@@ -3,6 +3,8 @@ rtl/common/tev_fifo.sv
 rtl/common/tev_rr_arb.sv
 rtl/common/tev_ram_sp.sv
 rtl/common/tev_ram_1r1w.sv
+rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
 rtl/tev_page_alloc.sv
 rtl/tev_mem_arb.sv
 rtl/tev_desc_store.sv

@@ -977,8 +977,7 @@ module tb_mem;
     end
     wait_idle();
     if (free_count != 0) fail($sformatf("free count %0d after the drain", free_count));
-    feed(0, 1, 0);
-    feed(0, 1, 0);
+    repeat (Cfg.SparePages) feed(0, 1, 0);
     wait_idle();
     if (spare_count[0] != 0 || page_req != NumLinks'(1)) fail("link 0 not alone without spares");
 

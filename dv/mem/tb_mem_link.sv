@@ -74,18 +74,18 @@ module tb_mem_link #(
   logic       asm_planned;
   page_t      asm_plan_first;
   page_t      asm_plan_second;
-  link_word_t asm_word        [    4];
+  link_word_t asm_word        [             4];
 
   // LINE FIFO
-  line_data_t fifo_data       [Depth];
-  logic       fifo_first      [Depth];
-  logic       fifo_last       [Depth];
-  int         fifo_line       [Depth];
-  int         fifo_sec        [Depth];
-  int         fifo_len        [Depth];
-  logic       fifo_planned    [Depth];
-  page_t      fifo_plan_first [Depth];
-  page_t      fifo_plan_second[Depth];
+  line_data_t fifo_data       [         Depth];
+  logic       fifo_first      [         Depth];
+  logic       fifo_last       [         Depth];
+  int         fifo_line       [         Depth];
+  int         fifo_sec        [         Depth];
+  int         fifo_len        [         Depth];
+  logic       fifo_planned    [         Depth];
+  page_t      fifo_plan_first [         Depth];
+  page_t      fifo_plan_second[         Depth];
   int         fifo_head;
   int         fifo_count;
 
@@ -97,7 +97,7 @@ module tb_mem_link #(
   logic       close_wait;
   int         close_wait_sec;
   int         close_wait_len;
-  page_t      spare           [    2];
+  page_t      spare           [Cfg.SparePages];
   int         spares;
   int         level_peak;
 
@@ -127,7 +127,7 @@ module tb_mem_link #(
   endfunction
 
   task automatic take_spare();
-    spare[0] = spare[1];
+    for (int index = 1; index < Cfg.SparePages; index++) spare[index-1] = spare[index];
     spares--;
   endtask
 
