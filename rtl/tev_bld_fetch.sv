@@ -1,4 +1,4 @@
-// Event fetch stage of the builder: commands, descriptors and discard walks.
+// Event fetch stage of the builder: commands, close records, close lines and discard walks.
 module tev_bld_fetch #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type bld_cmd_t = tev_pkg::bld_cmd_t,
@@ -19,6 +19,12 @@ module tev_bld_fetch #(
     input logic desc_rd_ready,
     input logic desc_rsp_valid,
     input desc_rd_rsp_t desc_rsp,
+    // close lines, line 0 of the first page of a section
+    output logic close_rd_valid,
+    output tev_pkg::page_t close_rd_page,
+    input logic close_rd_ready,
+    input logic close_rsp_valid,
+    input tev_pkg::line_data_t close_rsp_line,
     // prepared readout, its trigger record left on the descriptor rows
     output logic prepared,
     output logic record_valid,  // the rows hold the trigger record
@@ -27,12 +33,10 @@ module tev_bld_fetch #(
     output tev_pkg::slot_t record_slot,
     input logic start,  // packer takes the prepared readout
     input logic record_release,  // trigger words sent
-    input logic record_ending,  // the last trigger words follow
     input logic stream_held,  // packer word not taken
-    output logic descs_pending,  // descriptors of the running readout not all read
-    // descriptors of the running readout
-    output tev_pkg::sec_desc_t descs[Cfg.NumLinks],
-    output logic [Cfg.NumLinks-1:0] desc_loaded,
+    // sections of the prepared readout
+    input logic [Cfg.NumLinks-1:0] secs_free,  // no longer read for the running readout
+    output tev_pkg::bld_sec_t secs[Cfg.NumLinks],
     // discard walk
     output logic next_valid,
     output tev_pkg::page_t next_page,
@@ -54,12 +58,10 @@ module tev_bld_fetch #(
   localparam int unsigned LinksPerGroup = 3;
   localparam int unsigned NumGroups = (Cfg.NumLinks + LinksPerGroup - 1) / LinksPerGroup;
   localparam int unsigned GroupWidth = 3;
-  localparam int unsigned PageWords = WordsPerPage;
-  localparam int unsigned PagesWidth = $clog2(Cfg.MaxCapWords / PageWords + 1);
-  localparam int unsigned PageShift = $clog2(PageWords);
 
   typedef logic [GroupWidth-1:0] group_t;
-  typedef logic [PagesWidth-1:0] pages_t;
+  typedef logic [Cfg.NumLinks-1:0] links_t;
+  typedef logic [$bits(page_t)+1-1:0] sec_rec_head_t;
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -78,45 +80,122 @@ module tev_bld_fetch #(
     WalkNextKnown
   } walk_next_e;
 
-  fetch_state_e       state_q;
-  logic               prepared_q;
-  logic               record_busy_q;
-  group_t             issue_group_q;
-  group_t             rsp_group_q;
-  group_t             walk_group_q;
-  link_mask_t         walk_mask_q;
-  slot_t              walk_slot_q;
-  logic         [1:0] walk_lane_q;
-  page_t              lane_page_q      [LinksPerGroup];
-  pages_t             lane_pages_q     [LinksPerGroup];
-  walk_next_e         walk_next_q;
-  page_t              walk_next_page_q;
-  logic               free_valid_q;
-  page_t              free_page_q;
+  function automatic link_id_t first_link(links_t links);
+    link_id_t index;
+    index = '0;
+    for (int link = Cfg.NumLinks - 1; link >= 0; link--) begin
+      if (links[link]) begin
+        index = link_id_t'(link);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic links_t group_links(group_t group);
+    links_t links;
+    for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
+      links[link] = group_t'(link / LinksPerGroup) == group;
+    end
+    return links;
+  endfunction
+
+  fetch_state_e state_q;
+  logic prepared_q;
+  logic record_busy_q;
+  logic rows_record_q;
+  logic prep_q;  // sections of the next readout being read
+  group_t load_group_q;
+  logic load_asked_q;
+  links_t close_wanted_q;  // record read, close line not asked for
+  links_t close_asked_q;  // close line asked for, not returned
+  logic close_lock_q;
+  group_t walk_group_q;
+  link_mask_t walk_mask_q;
+  slot_t walk_slot_q;
+  logic [1:0] walk_lane_q;
+  page_t lane_page_q[LinksPerGroup];
+  claim_t lane_pages_q[LinksPerGroup];
+  logic [LinksPerGroup-1:0] lane_close_q;  // length not known yet
+  logic walk_asked_q;  // close line of the lane asked for
+  walk_next_e walk_next_q;
+  page_t walk_next_page_q;
+  logic free_valid_q;
+  page_t free_page_q;
+
+  // ROWS OF A RESPONSE
+  sec_rec_t rsp_rec[LinksPerGroup];
+  // the CRC of a close line goes to the packer with the walk
+  /* verilator lint_off UNUSEDSIGNAL */
+  close_line_t rsp_close;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LinksPerGroup; lane++) begin
+      rsp_rec[lane] = sec_rec_t'(desc_rsp.rows[lane][$bits(sec_rec_t)-1:0]);
+    end
+  end
+
+  assign rsp_close = close_line_t'(close_rsp_line);
+
+  // ACTIVE
+  // No command is taken in reset or in the first cycle after it.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
 
   // COMMAND INTAKE
-  logic               take_discard;
-  logic               take_prefetch;
+  // The sections of the next readout are read group by group, each once the running
+  // readout no longer needs those links, then their close lines, and the trigger
+  // record last, so that it stays on the descriptor rows until the packer has sent
+  // its words. A discard that takes the rows away from a started readout is followed
+  // by a read of the record again for the words still to be sent.
+  logic   idle_state;
+  logic   take_prep;
+  logic   take_load;
+  logic   take_record;
+  logic   take_reread;
+  logic   take_discard;
+  links_t load_links;
 
-  // The trigger record is not copied. It stays on the descriptor rows from the
-  // prefetch until the packer has sent its words. The section descriptors are read
-  // after that, or earlier when the stream holds the packer or a builder reset
-  // comes, and then the record is read again for the words still to be sent.
-  logic               loaded;
-  logic               load_go;
-  logic               take_reread;
-  logic               rows_record_q;
+  assign idle_state = state_q == FetchIdle;
 
-  assign loaded = &desc_loaded;
-  assign load_go = (state_q == FetchIdle) && record_busy_q && !loaded &&
-      (record_ending || record_release || stream_held || hold);
-  assign take_reread = (state_q == FetchIdle) && record_busy_q && loaded && !rows_record_q && !hold;
-  assign take_discard = (state_q == FetchIdle) && cmd_valid && !hold &&
-      !(record_busy_q && (!loaded || !rows_record_q)) && (cmd.op == BLD_DISCARD);
-  assign take_prefetch = (state_q == FetchIdle) && cmd_valid && !hold &&
-      (cmd.op == BLD_READOUT) && !prepared_q && !record_busy_q;
+  // A discard goes ahead of the header words of a started readout only while the DAQ
+  // holds the stream. Single cycles of backpressure from a full readout FIFO do not
+  // count, because the header would then wait for the whole walk.
+  localparam int unsigned HeldLimit = 3;
+  localparam int unsigned HeldWidth = $clog2(HeldLimit + 1);
+
+  logic [HeldWidth-1:0] held_q;
+  logic                 daq_hold;
+
+  assign daq_hold = held_q == HeldWidth'(HeldLimit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else if (!stream_held) begin
+      held_q <= '0;
+    end else if (!daq_hold) begin
+      held_q <= held_q + 1'b1;
+    end
+  end
+  assign load_links = group_links(load_group_q);
+  assign take_prep = idle_state && active_q && cmd_valid && !hold && (cmd.op == BLD_READOUT) && !prep_q &&
+      !prepared_q && !record_busy_q;
+  assign take_load = idle_state && prep_q && !hold && (load_group_q < group_t'(NumGroups)) &&
+      ((secs_free & load_links) == load_links);
+  assign take_record = idle_state && prep_q && !hold && (load_group_q == group_t'(NumGroups)) &&
+      (close_wanted_q == '0) && (close_asked_q == '0);
+  assign take_reread = idle_state && record_busy_q && !rows_record_q && !hold;
+  assign take_discard = idle_state && active_q && cmd_valid && !hold &&
+      (cmd.op == BLD_DISCARD) && !prep_q && (!record_busy_q || (rows_record_q && daq_hold));
   assign cmd_ready = take_discard || start;
-  assign descs_pending = (state_q == FetchLoad) || (record_busy_q && !loaded);
 
   // DESCRIPTOR READS
   logic desc_fire;
@@ -131,9 +210,9 @@ module tev_bld_fetch #(
         desc_rd.group = '0;
       end
       FetchLoad: begin
-        desc_rd_valid = issue_group_q < group_t'(NumGroups);
+        desc_rd_valid = !load_asked_q;
         desc_rd.slot  = record_slot;
-        desc_rd.group = issue_group_q + 1'b1;
+        desc_rd.group = load_group_q + 1'b1;
       end
       FetchWalkRead: begin
         desc_rd_valid = walk_mask_q[LinksPerGroup-1:0] != '0;
@@ -146,48 +225,83 @@ module tev_bld_fetch #(
 
   assign desc_fire = desc_rd_valid && desc_rd_ready;
 
+  // CLOSE LINE READS
+  // An offer that was not taken stays until it is, also when a builder reset holds
+  // the stage.
+  logic load_rsp;
+  logic prep_close_valid;
+  logic walk_close_valid;
+  logic close_fire;
+  logic prep_close_rsp;
+  logic walk_close_rsp;
+  link_id_t close_issue_link;
+  link_id_t close_rsp_link;
+  logic walk_close_fire;
+
+  assign load_rsp = (state_q == FetchLoad) && desc_rsp_valid;
+  assign close_issue_link = first_link(close_wanted_q);
+  assign close_rsp_link = first_link(close_asked_q);
+  assign prep_close_valid = prep_q && (close_wanted_q != '0) && (!hold || close_lock_q);
+  assign walk_close_valid = (state_q == FetchWalk) && lane_close_q[walk_lane_q] && !walk_asked_q;
+  assign close_rd_valid = prep_close_valid || walk_close_valid;
+  assign close_rd_page = prep_close_valid ? secs[close_issue_link].first_page :
+      lane_page_q[walk_lane_q];
+  assign close_fire = close_rd_valid && close_rd_ready;
+  assign walk_close_fire = close_fire && !prep_close_valid;
+  assign prep_close_rsp = close_rsp_valid && (close_asked_q != '0);
+  assign walk_close_rsp = close_rsp_valid && (close_asked_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_lock_q <= 1'b0;
+    end else begin
+      close_lock_q <= prep_close_valid && !close_rd_ready;
+    end
+  end
+
   // WALK STEP
   // A page goes back only once its next pointer has been read, because the page
   // can be granted again and its next entry rewritten as soon as it is free.
   logic   lane_last;
   logic   lane_empty;
+  logic   lane_ready;
   page_t  lane_page;
-  pages_t lane_pages;
+  claim_t lane_pages;
   logic   walk_push;
   logic   walk_lane_done;
   logic   walk_group_done;
 
   assign lane_page = lane_page_q[walk_lane_q];
   assign lane_pages = lane_pages_q[walk_lane_q];
-  assign lane_empty = lane_pages == '0;
-  assign lane_last = lane_pages == pages_t'(1);
-  assign walk_push      = (state_q == FetchWalk) && !lane_empty && !free_valid_q &&
+  assign lane_ready = !lane_close_q[walk_lane_q];
+  assign lane_empty = lane_ready && (lane_pages == '0);
+  assign lane_last = lane_pages == claim_t'(1);
+  assign walk_push      = (state_q == FetchWalk) && lane_ready && !lane_empty && !free_valid_q &&
       (lane_last || (walk_next_q == WalkNextKnown));
   assign walk_lane_done = (state_q == FetchWalk) && lane_empty;
   assign walk_group_done = ((state_q == FetchWalkRead) && !desc_rd_valid) ||
       (walk_lane_done && (walk_lane_q == 2'(LinksPerGroup - 1)));
 
-  assign next_valid     = (state_q == FetchWalk) && !lane_empty && !lane_last &&
+  assign next_valid     = (state_q == FetchWalk) && lane_ready && !lane_empty && !lane_last &&
       (walk_next_q == WalkNextNone);
   assign next_page = lane_page;
 
   // STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q       <= FetchIdle;
-      issue_group_q <= '0;
-      rsp_group_q   <= '0;
-      walk_group_q  <= '0;
-      walk_lane_q   <= '0;
-      walk_next_q   <= WalkNextNone;
+      state_q      <= FetchIdle;
+      load_asked_q <= 1'b0;
+      walk_group_q <= '0;
+      walk_lane_q  <= '0;
+      walk_next_q  <= WalkNextNone;
+      walk_asked_q <= 1'b0;
     end else begin
       unique case (state_q)
         FetchIdle: begin
-          if (load_go) begin
-            state_q       <= FetchLoad;
-            issue_group_q <= '0;
-            rsp_group_q   <= '0;
-          end else if (take_prefetch || take_reread) begin
+          if (take_load) begin
+            state_q      <= FetchLoad;
+            load_asked_q <= 1'b0;
+          end else if (take_record || take_reread) begin
             state_q <= FetchPrefetch;
           end else if (take_discard) begin
             state_q      <= FetchWalkRead;
@@ -206,13 +320,10 @@ module tev_bld_fetch #(
         end
         FetchLoad: begin
           if (desc_fire) begin
-            issue_group_q <= issue_group_q + 1'b1;
+            load_asked_q <= 1'b1;
           end
           if (desc_rsp_valid) begin
-            rsp_group_q <= rsp_group_q + 1'b1;
-            if (rsp_group_q == group_t'(NumGroups - 1)) begin
-              state_q <= FetchIdle;
-            end
+            state_q <= FetchIdle;
           end
         end
         FetchWalkRead: begin
@@ -233,6 +344,12 @@ module tev_bld_fetch #(
           end
         end
         FetchWalk: begin
+          if (walk_close_fire) begin
+            walk_asked_q <= 1'b1;
+          end
+          if (walk_close_rsp) begin
+            walk_asked_q <= 1'b0;
+          end
           if (next_valid && next_ready) begin
             walk_next_q <= WalkNextWait;
           end
@@ -259,17 +376,27 @@ module tev_bld_fetch #(
     end
   end
 
-  // PREPARED RECORD
+  // PREPARED READOUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prepared_q    <= 1'b0;
-      record_busy_q <= 1'b0;
+      prepared_q     <= 1'b0;
+      record_busy_q  <= 1'b0;
+      prep_q         <= 1'b0;
+      load_group_q   <= '0;
+      close_wanted_q <= '0;
+      close_asked_q  <= '0;
     end else begin
       if (clear) begin
-        prepared_q    <= 1'b0;
-        record_busy_q <= 1'b0;
+        prepared_q     <= 1'b0;
+        record_busy_q  <= 1'b0;
+        prep_q         <= 1'b0;
+        close_wanted_q <= '0;
       end else begin
-        if ((state_q == FetchPrefetchWait) && desc_rsp_valid && !record_busy_q) begin
+        if (take_prep) begin
+          prep_q       <= 1'b1;
+          load_group_q <= '0;
+        end else if ((state_q == FetchPrefetchWait) && desc_rsp_valid && !record_busy_q) begin
+          prep_q     <= 1'b0;
           prepared_q <= 1'b1;
         end else if (start) begin
           prepared_q <= 1'b0;
@@ -279,12 +406,30 @@ module tev_bld_fetch #(
         end else if (record_release) begin
           record_busy_q <= 1'b0;
         end
+        if (load_rsp) begin
+          load_group_q <= load_group_q + 1'b1;
+        end
+      end
+
+      // sections with data of the loaded group want their close lines
+      for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
+        if (load_rsp && (group_t'(link / LinksPerGroup) == load_group_q) && record_mask[link] &&
+            rsp_rec[link%LinksPerGroup].has_data) begin
+          close_wanted_q[link] <= 1'b1;
+        end
+      end
+      if (close_fire && prep_close_valid) begin
+        close_wanted_q[close_issue_link] <= 1'b0;
+        close_asked_q[close_issue_link]  <= 1'b1;
+      end
+      if (prep_close_rsp) begin
+        close_asked_q[close_rsp_link] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_prefetch) begin
+    if (take_prep) begin
       record_status <= cmd.status;
       record_mask   <= cmd.link_mask;
       record_slot   <= cmd.slot;
@@ -316,61 +461,77 @@ module tev_bld_fetch #(
 
   assign record_valid = rows_record_q;
 
-  // SECTION DESCRIPTORS
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_loaded <= '0;
-    end else if (start) begin
-      desc_loaded <= '0;
-    end else if ((state_q == FetchLoad) && desc_rsp_valid) begin
-      for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
-        if (rsp_group_q == group_t'(link / LinksPerGroup)) begin
-          desc_loaded[link] <= 1'b1;
-        end
-      end
-    end
-  end
+  // SECTIONS
+  // The first page of each group of three is clocked when its records arrive, the
+  // length and flags of each link also when its close line does. Flags of a section
+  // with data come from the close line.
+  typedef sec_rec_head_t [LinksPerGroup-1:0] head_group_t;
+  typedef struct packed {
+    sec_len_t   len;
+    sec_flags_t flags;
+  } sec_tail_t;
 
-  // Each group of three descriptors is clocked only when its rows arrive.
-  typedef sec_desc_t [LinksPerGroup-1:0] desc_group_t;
-
-  for (genvar group = 0; group < NumGroups; group++) begin : g_desc_group
-    desc_group_t rows;
-    desc_group_t group_descs;
+  for (genvar group = 0; group < NumGroups; group++) begin : g_sec_group
+    head_group_t rows;
+    head_group_t heads;
 
     for (genvar lane = 0; lane < LinksPerGroup; lane++) begin : g_row
-      assign rows[lane] = unpack_sec_desc(desc_rsp.rows[lane]);
+      if (group * LinksPerGroup + lane < Cfg.NumLinks) begin : g_link
+        assign rows[lane] = {
+          record_mask[group*LinksPerGroup+lane] && rsp_rec[lane].has_data, rsp_rec[lane].first_page
+        };
+      end else begin : g_pad
+        assign rows[lane] = '0;
+      end
     end
 
     tev_gated_reg #(
-        .data_t(desc_group_t)
-    ) u_descs (
+        .data_t(head_group_t)
+    ) u_heads (
         .clk   (clk),
-        .enable((state_q == FetchLoad) && desc_rsp_valid && (rsp_group_q == group_t'(group))),
+        .enable(load_rsp && (load_group_q == group_t'(group))),
         .d     (rows),
-        .q     (group_descs)
+        .q     (heads)
     );
 
     for (genvar lane = 0; lane < LinksPerGroup; lane++) begin : g_lane
       if (group * LinksPerGroup + lane < Cfg.NumLinks) begin : g_link
-        assign descs[group*LinksPerGroup+lane] = group_descs[lane];
+        localparam int unsigned Link = group * LinksPerGroup + lane;
+        logic      tail_load;
+        logic      tail_close;
+        sec_tail_t tail_d;
+        sec_tail_t tail;
+
+        assign tail_load = load_rsp && (load_group_q == group_t'(group));
+        assign tail_close = prep_close_rsp && (close_rsp_link == link_id_t'(Link));
+        assign tail_d.len = tail_close ? rsp_close.len : '0;
+        assign tail_d.flags = tail_close ? rsp_close.flags :
+            (record_mask[Link] ? rsp_rec[lane].flags : '0);
+
+        tev_gated_reg #(
+            .data_t(sec_tail_t)
+        ) u_tail (
+            .clk   (clk),
+            .enable(tail_load || tail_close),
+            .d     (tail_d),
+            .q     (tail)
+        );
+
+        assign secs[Link].has_data   = heads[lane][$bits(page_t)];
+        assign secs[Link].first_page = heads[lane][$bits(page_t)-1:0];
+        assign secs[Link].len        = tail.len;
+        assign secs[Link].flags      = tail.flags;
       end
     end
   end
 
   // DISCARD CHAINS
-  sec_desc_t rsp_desc[LinksPerGroup];
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LinksPerGroup; lane++) begin
-      rsp_desc[lane] = unpack_sec_desc(desc_rsp.rows[lane]);
-    end
-  end
-
+  // The length of a section with data is in its close line, read before the walk.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_mask_q <= '0;
-      walk_slot_q <= '0;
+      walk_mask_q  <= '0;
+      walk_slot_q  <= '0;
+      lane_close_q <= '0;
       for (int unsigned lane = 0; lane < LinksPerGroup; lane++) begin
         lane_pages_q[lane] <= '0;
       end
@@ -383,9 +544,12 @@ module tev_bld_fetch #(
       end
       if ((state_q == FetchWalkWait) && desc_rsp_valid) begin
         for (int unsigned lane = 0; lane < LinksPerGroup; lane++) begin
-          lane_pages_q[lane] <= walk_mask_q[lane] ?
-              pages_t'((32'(rsp_desc[lane].len) + PageWords - 1) >> PageShift) : '0;
+          lane_close_q[lane] <= walk_mask_q[lane] && rsp_rec[lane].has_data;
+          lane_pages_q[lane] <= '0;
         end
+      end else if (walk_close_rsp) begin
+        lane_close_q[walk_lane_q] <= 1'b0;
+        lane_pages_q[walk_lane_q] <= claim_of_cap(rsp_close.len);
       end else if (walk_push) begin
         lane_pages_q[walk_lane_q] <= lane_pages - 1'b1;
       end
@@ -395,7 +559,7 @@ module tev_bld_fetch #(
   always_ff @(posedge clk) begin
     if ((state_q == FetchWalkWait) && desc_rsp_valid) begin
       for (int unsigned lane = 0; lane < LinksPerGroup; lane++) begin
-        lane_page_q[lane] <= rsp_desc[lane].first_page;
+        lane_page_q[lane] <= rsp_rec[lane].first_page;
       end
     end else if (walk_push && !lane_last) begin
       lane_page_q[walk_lane_q] <= walk_next_page_q;
@@ -429,7 +593,7 @@ module tev_bld_fetch #(
   assign ack_valid  = (state_q == FetchWalkAck) && !free_valid_q;
   assign ack_slot   = walk_slot_q;
 
-  assign idle       = state_q == FetchIdle;
+  assign idle       = idle_state && (close_asked_q == '0) && !close_lock_q;
   assign fsm        = tev_pkg::fsm_state_t'(state_q);
 
   // ASSERTIONS
@@ -440,6 +604,9 @@ module tev_bld_fetch #(
 
   assert property (desc_rd_valid && !desc_rd_ready |=> desc_rd_valid && $stable(desc_rd))
   else $error("tev_bld_fetch: descriptor read dropped or changed");
+
+  assert property (close_rd_valid && !close_rd_ready |=> close_rd_valid && $stable(close_rd_page))
+  else $error("tev_bld_fetch: close line read dropped or changed");
 
   assert property (next_valid && !next_ready |=> next_valid && $stable(next_page))
   else $error("tev_bld_fetch: next read dropped or changed");
@@ -458,17 +625,27 @@ module tev_bld_fetch #(
                    (state_q == FetchLoad) || (state_q == FetchWalkWait))
   else $error("tev_bld_fetch: descriptor response not expected");
 
+  assert property (close_rsp_valid |-> (close_asked_q != '0) ||
+                   ((state_q == FetchWalk) && walk_asked_q))
+  else $error("tev_bld_fetch: close line not expected");
+
+  assert property (prep_close_valid |-> !walk_close_valid)
+  else $error("tev_bld_fetch: close lines of a readout and of a discard at once");
+
   assert property (next_rsp_valid |-> (state_q == FetchWalk) && (walk_next_q == WalkNextWait))
   else $error("tev_bld_fetch: next response not expected");
+
+  assert property (take_discard || take_prep |-> active_q)
+  else $error("tev_bld_fetch: command taken in the first cycle after reset");
 
   assert property (cmd_ready |-> !hold)
   else $error("tev_bld_fetch: command taken during a builder reset");
 
-  assert property (prepared_q |-> !desc_rd_valid && rows_record_q)
+  assert property (prepared_q |-> !desc_rd_valid && rows_record_q && !prep_q)
   else $error("tev_bld_fetch: rows of the prepared record overwritten");
 
-  assert property (desc_fire && (state_q == FetchPrefetch) |-> !prepared_q)
-  else $error("tev_bld_fetch: record read for a prepared readout");
+  assert property (load_rsp |-> (secs_free & load_links) == load_links)
+  else $error("tev_bld_fetch: sections loaded over those of the running readout");
 
   assert property (clear |-> state_q == FetchIdle)
   else $error("tev_bld_fetch: reset cleared a running fetch");

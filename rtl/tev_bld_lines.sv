@@ -1,4 +1,4 @@
-// Line fetch stage of the builder: chain walk, burst reads and page returns.
+// Line fetch stage of the builder: chain walks from the close line, burst reads and page returns.
 module tev_bld_lines #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault
 ) (
@@ -7,8 +7,8 @@ module tev_bld_lines #(
     input logic flush,  // builder reset: return the rest unread
     input logic start,
     input tev_pkg::link_mask_t start_mask,
-    input tev_pkg::sec_desc_t descs[Cfg.NumLinks],
-    input logic [Cfg.NumLinks-1:0] desc_loaded,
+    input tev_pkg::bld_sec_t secs[Cfg.NumLinks],
+    output logic [Cfg.NumLinks-1:0] pending,  // links whose walk has not started
     // line reads
     output logic rd_valid,
     output tev_pkg::page_t rd_page,
@@ -32,7 +32,7 @@ module tev_bld_lines #(
   import tev_pkg::*;
 
   localparam int unsigned PageLines = Cfg.PageLines;
-  localparam int unsigned MaxLines = Cfg.MaxCapWords / WordsPerLine;
+  localparam int unsigned MaxLines = 1 + (Cfg.MaxCapWords + WordsPerLine - 1) / WordsPerLine;
   localparam int unsigned LinesWidth = $clog2(MaxLines + 1);
   localparam int unsigned SpanWidth = $clog2(PageLines + 1);
   localparam int unsigned CreditWidth = $clog2(Cfg.ReadDataDepth + 1);
@@ -76,13 +76,23 @@ module tev_bld_lines #(
   endfunction
 
   // LINK SELECTION
-  link_id_t select_link;
-  lines_t   select_lines;
-  logic     select_step;
+  // A walk starts at the close line, line 0 of the first page, and goes on with the
+  // payload lines. Links without data are not walked.
+  link_id_t                    select_link;
+  lines_t                      select_lines;
+  logic                        select_step;
+  logic     [Cfg.NumLinks-1:0] data_links;
 
-  assign select_link  = first_link(pending_q);
-  assign select_lines = lines_t'((32'(descs[select_link].len) + WordsPerLine - 1) >> LineShift);
-  assign select_step  = active_q && !link_busy_q && (pending_q != '0) && desc_loaded[select_link];
+  always_comb begin
+    for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
+      data_links[link] = secs[link].has_data;
+    end
+  end
+
+  assign select_link = first_link(pending_q);
+  assign select_lines = lines_t'(1 + ((32'(secs[select_link].len) + WordsPerLine - 1) >> LineShift));
+  assign select_step = active_q && !link_busy_q && (pending_q != '0);
+  assign pending = pending_q;
 
   // PAGE POSITION
   span_t  span;  // lines from line_q to the page end
@@ -145,19 +155,17 @@ module tev_bld_lines #(
     end else begin
       if (start) begin
         active_q  <= 1'b1;
-        pending_q <= start_mask[Cfg.NumLinks-1:0];
+        pending_q <= start_mask[Cfg.NumLinks-1:0] & data_links;
       end else if (active_q && !link_busy_q && (pending_q == '0)) begin
         active_q <= 1'b0;
       end
 
       if (select_step) begin
         pending_q[select_link] <= 1'b0;
-        if (select_lines != '0) begin
-          link_busy_q  <= 1'b1;
-          line_q       <= '0;
-          lines_left_q <= select_lines;
-          next_q       <= (select_lines > lines_t'(PageLines)) ? NextNeed : NextNone;
-        end
+        link_busy_q            <= 1'b1;
+        line_q                 <= '0;
+        lines_left_q           <= select_lines;
+        next_q                 <= (select_lines > lines_t'(PageLines)) ? NextNeed : NextNone;
       end
 
       // A burst offered is held to its end, also when a flush arrives.
@@ -194,7 +202,7 @@ module tev_bld_lines #(
 
   always_ff @(posedge clk) begin
     if (select_step) begin
-      page_q <= descs[select_link].first_page;
+      page_q <= secs[select_link].first_page;
     end else if (page_done && !link_done) begin
       page_q <= next_page_q;
     end

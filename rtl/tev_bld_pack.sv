@@ -16,10 +16,9 @@ module tev_bld_pack #(
     input tev_pkg::slot_t record_slot,
     output logic start,  // first word taken by the readout interface
     output logic record_release,
-    output logic record_ending,
-    // descriptors of the running readout
-    input tev_pkg::sec_desc_t descs[Cfg.NumLinks],
-    input logic [Cfg.NumLinks-1:0] desc_loaded,
+    output logic header_busy,  // header words still read the prepared sections
+    // sections of the prepared readout
+    input tev_pkg::bld_sec_t secs[Cfg.NumLinks],
     input logic lines_done,  // line fetch idle
     // read data
     input logic rsp_valid,
@@ -44,6 +43,7 @@ module tev_bld_pack #(
   localparam logic [7:0] HeaderMarker = 8'hA5;
   localparam logic [3:0] FormatVersion = 4'h1;
   localparam logic [31:0] EndPair = {EndWord, EndWord};
+  localparam crc_t EmptyCrc = crc32_final(crc32_update32(crc32_init(), EndPair));
   localparam int unsigned AckWaitBit = 3;
 
   typedef logic [HeaderIndexWidth-1:0] header_index_t;
@@ -61,11 +61,13 @@ module tev_bld_pack #(
   header_index_t header_index_q;
   slot_t         slot_q;
   links_t        mask_q;
-  links_t        remaining_q;  // links after link_q in this phase
+  links_t        data_q;  // links with a close line
+  links_t        remaining_q;  // links after link_q
   link_id_t      link_q;
   sec_len_t      words_left_q;
   logic          upper_q;  // upper half of the line goes next
   crc_t          crc_q;
+  crc_t          crc_word_q;  // CRC of the section as computed at the input
   link_mask_t    mismatch_q;
   logic          out_valid_q;
   bld_word_t     out_word_q;
@@ -125,6 +127,7 @@ module tev_bld_pack #(
     endcase
   end
 
+
   always_comb begin
     record_field = '0;
     case (record_index)
@@ -177,8 +180,7 @@ module tev_bld_pack #(
       3, 4, 5, 6, 7: header_data = record_word_q;
       default: begin
         if ((32'(header_link) < Cfg.NumLinks) && mask_q[header_link]) begin
-          header_ready = desc_loaded[header_link];
-          header_data  = {descs[header_link].flags, 12'h000, descs[header_link].len};
+          header_data = {secs[header_link].flags, 12'h000, secs[header_link].len};
         end
       end
     endcase
@@ -202,6 +204,27 @@ module tev_bld_pack #(
   );
   assign section_crc = crc32_final(crc32_update32(crc_q, EndPair));
 
+  // SECTION ENTRY
+  // The next link's section is entered with the last header word or with the CRC
+  // word of the link before. Its close line, the first line of its walk, is taken from
+  // the read-data FIFO in the same cycle and gives the length and the CRC word.
+  logic        entry_point;
+  links_t      entry_links;
+  link_id_t    entry_link;
+  logic        entry_close;
+  // the flags of a close line are in the header already
+  /* verilator lint_off UNUSEDSIGNAL */
+  close_line_t close_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_point = ((state_q == PackHeader) &&
+                        (header_index_q == header_index_t'(HeaderWords - 1))) ||
+      (state_q == PackCrc);
+  assign entry_links = (state_q == PackHeader) ? mask_q : remaining_q;
+  assign entry_link = first_link(entry_links);
+  assign entry_close = entry_point && (entry_links != '0) && data_q[entry_link];
+  assign close_line = close_line_t'(line_data);
+
   // NEXT WORD
   logic      advance;
   logic      word_valid;
@@ -219,7 +242,7 @@ module tev_bld_pack #(
         word.first = 1'b1;
       end
       PackHeader: begin
-        word_valid = header_ready;
+        word_valid = header_ready && (!entry_close || line_valid);
         word.data  = header_data;
       end
       PackSection: begin
@@ -232,8 +255,8 @@ module tev_bld_pack #(
         end
       end
       PackCrc: begin
-        word_valid = 1'b1;
-        word.data  = descs[link_q].crc;
+        word_valid = !entry_close || line_valid;
+        word.data  = crc_word_q;
       end
       PackEof: begin
         word_valid = 1'b1;
@@ -250,34 +273,25 @@ module tev_bld_pack #(
   assign start = out_valid && out_ready && out_word_q.first;
   assign record_release = load && (state_q == PackHeader) &&
       (header_index_q == header_index_t'(HeaderLinkBase - 1));
-  assign record_ending = load && (state_q == PackHeader) &&
-      (header_index_q == header_index_t'(HeaderLinkBase - 3));
+  assign header_busy = state_q == PackHeader;
 
   // Lines left in the FIFO by a cut fragment are dropped during the reset.
   logic payload_load;
+  logic entry_step;
 
   assign payload_load = load && (state_q == PackSection) && (words_left_q != '0);
+  assign entry_step = load && entry_point;
   assign line_pop = abort ? line_valid :
-      (payload_load && (upper_q || (words_left_q <= sec_len_t'(2))));
+      ((payload_load && (upper_q || (words_left_q <= sec_len_t'(2)))) || (entry_step && entry_close));
 
   // SEQUENCE
-  logic   section_entry;  // first section follows the header
-  logic   section_end;
-  logic   crc_step;
-  links_t entry_links;
-
-  assign section_entry = load && (state_q == PackHeader) &&
-      (header_index_q == header_index_t'(HeaderWords - 1));
-  assign section_end = load && (state_q == PackSection) && (words_left_q == '0);
-  assign crc_step = load && (state_q == PackCrc);
-  assign entry_links = section_entry ? mask_q : remaining_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q        <= PackIdle;
       header_index_q <= '0;
       slot_q         <= '0;
       mask_q         <= '0;
+      data_q         <= '0;
       remaining_q    <= '0;
       link_q         <= '0;
       words_left_q   <= '0;
@@ -292,7 +306,10 @@ module tev_bld_pack #(
           header_index_q <= header_index_t'(1);
           slot_q         <= record_slot;
           mask_q         <= record_mask[Cfg.NumLinks-1:0];
-          mismatch_q     <= '0;
+          for (int unsigned link = 0; link < Cfg.NumLinks; link++) begin
+            data_q[link] <= record_mask[link] && secs[link].has_data;
+          end
+          mismatch_q <= '0;
         end
         PackHeader: begin
           header_index_q <= header_index_q + 1'b1;
@@ -302,7 +319,8 @@ module tev_bld_pack #(
             words_left_q <= payload_last ? '0 : words_left_q - sec_len_t'(2);
             upper_q      <= !upper_q;
           end else begin
-            mismatch_q[link_q] <= section_crc != descs[link_q].crc;
+            state_q            <= PackCrc;
+            mismatch_q[link_q] <= section_crc != crc_word_q;
           end
         end
         PackCrc: ;
@@ -311,27 +329,14 @@ module tev_bld_pack #(
         end
       endcase
 
-      // next section, or the CRC words after the last one
-      if (section_entry || section_end) begin
+      // next section, or the end of the fragment after the last one
+      if (entry_point) begin
         if (entry_links != '0) begin
           state_q      <= PackSection;
-          link_q       <= first_link(entry_links);
+          link_q       <= entry_link;
           remaining_q  <= entry_links & (entry_links - 1'b1);
-          words_left_q <= descs[first_link(entry_links)].len;
+          words_left_q <= entry_close ? close_line.len : '0;
           upper_q      <= 1'b0;
-        end else if (section_end) begin
-          state_q     <= PackCrc;
-          link_q      <= first_link(mask_q);
-          remaining_q <= mask_q & (mask_q - 1'b1);
-        end else begin
-          state_q <= PackEof;
-        end
-      end
-
-      if (crc_step) begin
-        if (remaining_q != '0) begin
-          link_q      <= first_link(remaining_q);
-          remaining_q <= remaining_q & (remaining_q - 1'b1);
         end else begin
           state_q <= PackEof;
         end
@@ -339,9 +344,16 @@ module tev_bld_pack #(
     end
   end
 
+  // CRC word of the section, from its close line
+  always_ff @(posedge clk) begin
+    if (entry_step) begin
+      crc_word_q <= entry_close ? close_line.crc : EmptyCrc;
+    end
+  end
+
   // section CRC over payload and END words
   always_ff @(posedge clk) begin
-    if (section_entry || section_end) begin
+    if (entry_step) begin
       crc_q <= crc32_init();
     end else if (payload_load) begin
       crc_q <= payload_crc;
@@ -437,6 +449,9 @@ module tev_bld_pack #(
 
   assert property ((state_q == PackIdle) && !abort |-> !line_valid)
   else $error("tev_bld_pack: read data outside a fragment");
+
+  assert property (entry_step && entry_close |-> close_line.zero == '0)
+  else $error("tev_bld_pack: section entered on a line that is not a close line");
 `endif
 
 endmodule

@@ -62,9 +62,11 @@ module tev_builder #(
   logic lines_done;
   logic pack_idle;
   logic next_busy;
+  logic mem_busy;
 
   assign reset_hold = reset_req || reset_active_q;
-  assign reset_done = reset_active_q && fetch_idle && lines_done && pack_idle && !next_busy;
+  assign reset_done = reset_active_q && fetch_idle && lines_done && pack_idle && !next_busy &&
+      !mem_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,16 +88,20 @@ module tev_builder #(
   // EVENT FETCH
   logic                            prepared;
   logic                            record_valid;
-  logic                            descs_pending;
   trig_rec_t                       record;
   trig_status_t                    record_status;
   link_mask_t                      record_mask;
   slot_t                           record_slot;
   logic                            start;
   logic                            record_release;
-  logic                            record_ending;
-  sec_desc_t                       descs                [Cfg.NumLinks];
-  logic         [Cfg.NumLinks-1:0] desc_loaded;
+  logic                            header_busy;
+  bld_sec_t                        secs                 [Cfg.NumLinks];
+  logic         [Cfg.NumLinks-1:0] lines_pending;
+  logic         [Cfg.NumLinks-1:0] secs_free;
+  logic                            fetch_rd_valid;
+  page_t                           fetch_rd_page;
+  logic                            fetch_rd_ready;
+  logic                            fetch_rsp_valid;
   logic                            fetch_next_valid;
   page_t                           fetch_next_page;
   logic                            fetch_next_ready;
@@ -110,60 +116,72 @@ module tev_builder #(
   // The prepared record is read from the descriptor rows, which hold the last read.
   assign record = unpack_trig_rec(desc_rsp.rows);
 
+  // A section of the next readout is loaded once the running one has sent its
+  // header and started the walk of that link.
+  assign secs_free = ~lines_pending & {Cfg.NumLinks{!header_busy}};
+
   tev_bld_fetch #(
       .Cfg          (Cfg),
       .bld_cmd_t    (bld_cmd_t),
       .desc_rd_req_t(desc_rd_req_t),
       .desc_rd_rsp_t(desc_rd_rsp_t)
   ) u_fetch (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .hold          (reset_hold),
-      .clear         (reset_done),
-      .cmd_valid     (cmd_valid),
-      .cmd           (cmd),
-      .cmd_ready     (cmd_ready),
-      .desc_rd_valid (desc_rd_valid),
-      .desc_rd       (desc_rd),
-      .desc_rd_ready (desc_rd_ready),
-      .desc_rsp_valid(desc_rsp_valid),
-      .desc_rsp      (desc_rsp),
-      .prepared      (prepared),
-      .record_valid  (record_valid),
-      .record_status (record_status),
-      .record_mask   (record_mask),
-      .record_slot   (record_slot),
-      .start         (start),
-      .record_release(record_release),
-      .record_ending (record_ending),
-      .stream_held   (out_valid && !out_ready),
-      .descs_pending (descs_pending),
-      .descs         (descs),
-      .desc_loaded   (desc_loaded),
-      .next_valid    (fetch_next_valid),
-      .next_page     (fetch_next_page),
-      .next_ready    (fetch_next_ready),
-      .next_rsp_valid(fetch_next_rsp_valid),
-      .next_rsp_page (next_rsp.next),
-      .free_valid    (fetch_free_valid),
-      .free_page     (fetch_free_page),
-      .free_ready    (fetch_free_ready),
-      .ack_valid     (fetch_ack_valid),
-      .ack_slot      (fetch_ack_slot),
-      .ack_ready     (fetch_ack_ready),
-      .idle          (fetch_idle),
-      .fsm           (fsm_fetch)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold           (reset_hold),
+      .clear          (reset_done),
+      .cmd_valid      (cmd_valid),
+      .cmd            (cmd),
+      .cmd_ready      (cmd_ready),
+      .desc_rd_valid  (desc_rd_valid),
+      .desc_rd        (desc_rd),
+      .desc_rd_ready  (desc_rd_ready),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp       (desc_rsp),
+      .close_rd_valid (fetch_rd_valid),
+      .close_rd_page  (fetch_rd_page),
+      .close_rd_ready (fetch_rd_ready),
+      .close_rsp_valid(fetch_rsp_valid),
+      .close_rsp_line (mem_rsp.data),
+      .prepared       (prepared),
+      .record_valid   (record_valid),
+      .record_status  (record_status),
+      .record_mask    (record_mask),
+      .record_slot    (record_slot),
+      .start          (start),
+      .record_release (record_release),
+      .stream_held    (out_valid && !out_ready),
+      .secs_free      (secs_free),
+      .secs           (secs),
+      .next_valid     (fetch_next_valid),
+      .next_page      (fetch_next_page),
+      .next_ready     (fetch_next_ready),
+      .next_rsp_valid (fetch_next_rsp_valid),
+      .next_rsp_page  (next_rsp.next),
+      .free_valid     (fetch_free_valid),
+      .free_page      (fetch_free_page),
+      .free_ready     (fetch_free_ready),
+      .ack_valid      (fetch_ack_valid),
+      .ack_slot       (fetch_ack_slot),
+      .ack_ready      (fetch_ack_ready),
+      .idle           (fetch_idle),
+      .fsm            (fsm_fetch)
   );
 
   // LINE FETCH
-  logic  line_pop;
-  logic  lines_next_valid;
-  page_t lines_next_page;
-  logic  lines_next_ready;
-  logic  lines_next_rsp_valid;
-  logic  lines_free_valid;
-  page_t lines_free_page;
-  logic  lines_free_ready;
+  logic      line_pop;
+  logic      lines_rd_valid;
+  page_t     lines_rd_page;
+  line_idx_t lines_rd_line;
+  logic      lines_rd_ready;
+  logic      lines_rsp_valid;
+  logic      lines_next_valid;
+  page_t     lines_next_page;
+  logic      lines_next_ready;
+  logic      lines_next_rsp_valid;
+  logic      lines_free_valid;
+  page_t     lines_free_page;
+  logic      lines_free_ready;
 
   tev_bld_lines #(
       .Cfg(Cfg)
@@ -173,12 +191,12 @@ module tev_builder #(
       .flush         (reset_active_q),
       .start         (start),
       .start_mask    (record_mask),
-      .descs         (descs),
-      .desc_loaded   (desc_loaded),
-      .rd_valid      (mem_rd_valid),
-      .rd_page       (mem_rd.page),
-      .rd_line       (mem_rd.line),
-      .rd_ready      (mem_rd_ready),
+      .secs          (secs),
+      .pending       (lines_pending),
+      .rd_valid      (lines_rd_valid),
+      .rd_page       (lines_rd_page),
+      .rd_line       (lines_rd_line),
+      .rd_ready      (lines_rd_ready),
       .line_pop      (line_pop),
       .next_valid    (lines_next_valid),
       .next_page     (lines_next_page),
@@ -212,11 +230,10 @@ module tev_builder #(
       .record_slot   (record_slot),
       .start         (start),
       .record_release(record_release),
-      .record_ending (record_ending),
-      .descs         (descs),
-      .desc_loaded   (desc_loaded),
-      .lines_done    (lines_done && !descs_pending),
-      .rsp_valid     (mem_rsp_valid),
+      .header_busy   (header_busy),
+      .secs          (secs),
+      .lines_done    (lines_done),
+      .rsp_valid     (lines_rsp_valid),
       .rsp_line      (mem_rsp.data),
       .line_pop      (line_pop),
       .out_valid     (out_valid),
@@ -228,12 +245,68 @@ module tev_builder #(
       .fsm           (fsm_pack)
   );
 
-  // NEXT-TABLE PORT
-  // Line fetch goes first. An offer that was not taken keeps the port until it is.
+  // EVENT MEMORY PORT
+  // Line fetch goes first, so that its bursts go out back to back. An offer that was
+  // not taken keeps the port until it is. The owner of each read travels with it to
+  // its response, which comes back in order after a fixed latency.
   typedef enum logic {
     OwnerLines,
     OwnerFetch
   } owner_e;
+
+  logic   mem_lock_q;
+  owner_e mem_lock_owner_q;
+  owner_e mem_owner;
+  logic   mem_fire;
+  logic   mem_pipe_valid_q [Cfg.MemReadLatency];
+  owner_e mem_pipe_owner_q [Cfg.MemReadLatency];
+
+  assign mem_owner = mem_lock_q ? mem_lock_owner_q : (lines_rd_valid ? OwnerLines : OwnerFetch);
+  assign mem_rd_valid = (mem_owner == OwnerLines) ? lines_rd_valid : fetch_rd_valid;
+  assign mem_rd.page = (mem_owner == OwnerLines) ? lines_rd_page : fetch_rd_page;
+  assign mem_rd.line = (mem_owner == OwnerLines) ? lines_rd_line : '0;
+  assign lines_rd_ready = (mem_owner == OwnerLines) && mem_rd_ready;
+  assign fetch_rd_ready = (mem_owner == OwnerFetch) && mem_rd_ready;
+  assign mem_fire = mem_rd_valid && mem_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_lock_q       <= 1'b0;
+      mem_lock_owner_q <= OwnerLines;
+    end else begin
+      mem_lock_q       <= mem_rd_valid && !mem_rd_ready;
+      mem_lock_owner_q <= mem_owner;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < Cfg.MemReadLatency; stage++) begin
+        mem_pipe_valid_q[stage] <= 1'b0;
+        mem_pipe_owner_q[stage] <= OwnerLines;
+      end
+    end else begin
+      mem_pipe_valid_q[0] <= mem_fire;
+      mem_pipe_owner_q[0] <= mem_owner;
+      for (int unsigned stage = 1; stage < Cfg.MemReadLatency; stage++) begin
+        mem_pipe_valid_q[stage] <= mem_pipe_valid_q[stage-1];
+        mem_pipe_owner_q[stage] <= mem_pipe_owner_q[stage-1];
+      end
+    end
+  end
+
+  always_comb begin
+    mem_busy = mem_lock_q;
+    for (int unsigned stage = 0; stage < Cfg.MemReadLatency; stage++) begin
+      mem_busy = mem_busy || mem_pipe_valid_q[stage];
+    end
+  end
+
+  assign lines_rsp_valid = mem_rsp_valid && (mem_pipe_owner_q[Cfg.MemReadLatency-1] == OwnerLines);
+  assign fetch_rsp_valid = mem_rsp_valid && (mem_pipe_owner_q[Cfg.MemReadLatency-1] == OwnerFetch);
+
+  // NEXT-TABLE PORT
+  // Line fetch goes first. An offer that was not taken keeps the port until it is.
 
   logic   next_lock_q;
   owner_e next_lock_owner_q;
@@ -336,7 +409,7 @@ module tev_builder #(
 
   assign ack_valid = ack_valid_q;
 
-  assign idle = fetch_idle && lines_done && pack_idle && !next_busy && !ack_valid_q;
+  assign idle = fetch_idle && lines_done && pack_idle && !next_busy && !mem_busy && !ack_valid_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -347,6 +420,8 @@ module tev_builder #(
   initial begin
     assert (Cfg.NextReadLatency >= 1)
     else $error("tev_builder: next-table latency must be at least one cycle");
+    assert (Cfg.MemReadLatency >= 1)
+    else $error("tev_builder: line read latency must be at least one cycle");
     assert (Cfg.NumLinks <= MaxLinks)
     else $error("tev_builder: more links than the fragment header holds");
   end
@@ -374,6 +449,9 @@ module tev_builder #(
 
   assert property (next_rsp_valid == next_pipe_valid_q[Cfg.NextReadLatency-1])
   else $error("tev_builder: next response out of step with its read");
+
+  assert property (mem_rsp_valid == mem_pipe_valid_q[Cfg.MemReadLatency-1])
+  else $error("tev_builder: line response out of step with its read");
 
   assert property (reset_active_q |-> !cmd_ready)
   else $error("tev_builder: command taken during a builder reset");

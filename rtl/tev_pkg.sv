@@ -259,6 +259,15 @@ package tev_pkg;
     claim_t claim_return;
   } sec_done_t;
 
+  // Section of the readout that the builder prepares, from its close record and its
+  // close line
+  typedef struct packed {
+    logic       has_data;
+    page_t      first_page;
+    sec_len_t   len;
+    sec_flags_t flags;
+  } bld_sec_t;
+
   typedef struct packed {
     slot_t     slot;
     trig_rec_t rec;

@@ -23,7 +23,9 @@ module tb_builder
   localparam int NumSlots = Cfg.NumSlots;
   localparam int PageLines = Cfg.PageLines;
   localparam int PageWords = PageLines * 4;
-  localparam int MaxSecPages = Cfg.MaxCapWords / PageWords;
+  // a section with data also holds its close line, four words at line 0
+  localparam int CloseWords = 4;
+  localparam int MaxSecPages = (Cfg.MaxCapWords + CloseWords + PageWords - 1) / PageWords;
   localparam int DescLatency = Cfg.DescReadLatency;
   localparam int MemLatency = Cfg.MemReadLatency;
   localparam int NextLatency = Cfg.NextReadLatency;
@@ -209,6 +211,7 @@ module tb_builder
   int ev_pages_freed[MaxEvents];
   int ev_lines_total[MaxEvents];
   int ev_lines_read[MaxEvents];
+  int ev_close_reads[MaxEvents];  // close lines read ahead of a readout or for a discard
   bit ev_reset_hit[MaxEvents];
   bit ev_eof_seen[MaxEvents];
   longint ev_ack_cycle[MaxEvents];
@@ -224,10 +227,11 @@ module tb_builder
   int page_index[NumPages];
   int page_lines[NumPages];
   int page_lines_read[NumPages];
+  int page_last_word[NumPages];  // fragment word holding the last payload word of the page
   int pool[$];
   int slot_event[NumSlots];
   trig_rec_t store_rec[NumSlots];
-  sec_desc_t store_desc[NumSlots][NumLinks];
+  sec_rec_t store_sec[NumSlots][NumLinks];
   int mec_queue[$];
   int readout_order[$];  // readouts in command order, for the sink
   int readouts_taken;
@@ -287,6 +291,21 @@ module tb_builder
     return pending >= wait_cycles;
   endfunction
 
+  // CHAIN POSITIONS
+  // Word w of a section's chain (the close line is words 0 to 3) sits in page
+  // w / PageWords of the chain, line (w % PageWords) / 4, half w % 4.
+  function automatic int chain_page(int event_id, int link, int position);
+    return ev_page[event_id][link][position/PageWords];
+  endfunction
+
+  function automatic int chain_line(int position);
+    return (position % PageWords) / 4;
+  endfunction
+
+  function automatic int section_pages(int len);
+    return (len == 0) ? 0 : (len + CloseWords + PageWords - 1) / PageWords;
+  endfunction
+
   // REFERENCE FRAGMENT
   // Built from the event set and the memory contents, following the fragment format.
   function automatic void build_expected(int event_id);
@@ -318,23 +337,22 @@ module tb_builder
         len = ev_len[event_id][link];
         crc = 32'hFFFF_FFFF;
         for (int index = 0; index < len; index++) begin
-          int page;
-          int line;
-          page = ev_page[event_id][link][index/PageWords];
-          line = (index % PageWords) / 4;
-          half.push_back(mem[page][line][16*(index%4)+:16]);
+          int position;
+          position = index + CloseWords;
+          half.push_back(mem[chain_page(event_id, link, position)][chain_line(position
+                         )][16*(index%4)+:16]);
           crc = crc_half(crc, half[index]);
         end
         crc = ~crc_half(crc_half(crc, EndHalf), EndHalf);
         ev_mismatch[event_id][link] = crc != ev_crc[event_id][link];
         for (int index = 0; index < len; index += 2) begin
+          page_last_word[chain_page(event_id, link, index+CloseWords)] = words.size();
+          if (index + 1 < len) begin
+            page_last_word[chain_page(event_id, link, index+1+CloseWords)] = words.size();
+          end
           words.push_back({(index + 1 < len) ? half[index+1] : 16'h0000, half[index]});
         end
         words.push_back(EndPair);
-      end
-    end
-    for (int link = 0; link < link_count; link++) begin
-      if (ev_mask[event_id][link]) begin
         words.push_back(ev_crc[event_id][link]);
       end
     end
@@ -351,6 +369,15 @@ module tb_builder
 
   // EVENT CREATION
   // Returns the event number, or -1 when no slot or too few pages are free.
+  function automatic int data_sections(int event_id);
+    int count;
+    count = 0;
+    for (int link = 0; link < link_count; link++) begin
+      if (ev_len[event_id][link] > 0) count++;
+    end
+    return count;
+  endfunction
+
   function automatic int create_event(int op, link_mask_t mask, int lens[NumLinks], bit corrupt);
     int slot;
     int needed;
@@ -364,7 +391,7 @@ module tb_builder
     needed = 0;
     for (int link = 0; link < link_count; link++) begin
       if (mask[link]) begin
-        needed += (lens[link] + PageWords - 1) / PageWords;
+        needed += section_pages(lens[link]);
       end
     end
     if (slot < 0 || needed > pool.size() || ev_count >= MaxEvents) begin
@@ -387,6 +414,7 @@ module tb_builder
     ev_pages_freed[event_id] = 0;
     ev_lines_total[event_id] = 0;
     ev_lines_read[event_id] = 0;
+    ev_close_reads[event_id] = 0;
     ev_reset_hit[event_id] = 1'b0;
     ev_eof_seen[event_id] = 1'b0;
     store_rec[slot] = ev_rec[event_id];
@@ -394,13 +422,14 @@ module tb_builder
     for (int link = 0; link < link_count; link++) begin
       ev_len[event_id][link] = mask[link] ? lens[link] : 0;
       ev_flags[event_id][link] = sec_flags_t'($urandom());
-      ev_npages[event_id][link] = (ev_len[event_id][link] + PageWords - 1) / PageWords;
+      ev_npages[event_id][link] = section_pages(ev_len[event_id][link]);
       if (mask[link]) begin
         int len;
         int lines;
         logic [31:0] crc;
+        close_line_t close_line;
         len   = lens[link];
-        lines = (len + 3) / 4;
+        lines = (len == 0) ? 0 : 1 + (len + 3) / 4;
         crc   = 32'hFFFF_FFFF;
         for (int page_number = 0; page_number < ev_npages[event_id][link]; page_number++) begin
           int pick;
@@ -421,29 +450,37 @@ module tb_builder
             next_table[ev_page[event_id][link][page_number-1]] = page_t'(page);
           end
         end
-        for (int index = 0; index < lines * 4; index++) begin
-          int page;
+        for (int index = 0; index < lines * 4 - CloseWords; index++) begin
+          int position;
           logic [15:0] value;
-          page = ev_page[event_id][link][index/PageWords];
+          position = index + CloseWords;
           if (index < len) begin
             value = 16'($urandom());
             crc   = crc_half(crc, value);
           end else begin
             value = gen_garbage_pad ? 16'($urandom()) : 16'h0000;
           end
-          mem[page][(index%PageWords)/4][16*(index%4)+:16] = value;
+          mem[chain_page(event_id, link, position)][chain_line(position)][16*(index%4)+:16] = value;
         end
         ev_crc[event_id][link] = ~crc_half(crc_half(crc, EndHalf), EndHalf);
         ev_pages_total[event_id] += ev_npages[event_id][link];
         ev_lines_total[event_id] += lines;
-        store_desc[slot][link].first_page = (len > 0) ? page_t'(ev_page[event_id][link][0]) :
+        // A section with data has its length, CRC and flags in its close line, a
+        // section without data its flags in the record.
+        store_sec[slot][link].has_data = len > 0;
+        store_sec[slot][link].first_page = (len > 0) ? page_t'(ev_page[event_id][link][0]) :
             page_t'($urandom());
-        store_desc[slot][link].len = sec_len_t'(len);
-        store_desc[slot][link].crc = ev_crc[event_id][link];
-        store_desc[slot][link].flags = ev_flags[event_id][link];
+        store_sec[slot][link].flags = (len > 0) ? '0 : ev_flags[event_id][link];
+        if (len > 0) begin
+          close_line = '0;
+          close_line.flags = ev_flags[event_id][link];
+          close_line.len = sec_len_t'(len);
+          close_line.crc = ev_crc[event_id][link];
+          mem[ev_page[event_id][link][0]][0] = close_line;
+        end
       end else begin
-        // descriptors of links outside the mask hold stale values
-        store_desc[slot][link] = sec_desc_t'({$urandom(), $urandom()});
+        // records of links outside the mask hold stale values
+        store_sec[slot][link] = sec_rec_t'($urandom());
       end
     end
 
@@ -460,9 +497,9 @@ module tb_builder
         int bit_index;
         link = candidates[urand(candidates.size())];
         index = urand(lens[link]);
-        page = ev_page[event_id][link][index/PageWords];
+        page = chain_page(event_id, link, index + CloseWords);
         bit_index = 16 * (index % 4) + urand(16);
-        mem[page][(index%PageWords)/4][bit_index] ^= 1'b1;
+        mem[page][chain_line(index+CloseWords)][bit_index] ^= 1'b1;
       end
     end
 
@@ -654,6 +691,17 @@ module tb_builder
         end
         readouts_taken++;
         readout_order.push_back(event_id);
+        // every close line is read before the first header word
+        if (ev_close_reads[event_id] < data_sections(event_id)) begin
+          error($sformatf(
+                "readout %0d started after %0d close line reads for %0d sections with data",
+                event_id,
+                ev_close_reads[event_id],
+                data_sections(
+                    event_id
+                )
+                ));
+        end
       end
     end
 
@@ -688,6 +736,16 @@ module tb_builder
         end
         if (ev_op[event_id] == OpDiscard) begin
           if (ev_lines_read[event_id] != 0) error($sformatf("discard %0d read lines", event_id));
+          if (!ev_reset_hit[event_id] && ev_close_reads[event_id] != data_sections(event_id)) begin
+            error($sformatf(
+                  "discard %0d read %0d close lines for %0d sections with data",
+                  event_id,
+                  ev_close_reads[event_id],
+                  data_sections(
+                      event_id
+                  )
+                  ));
+          end
           discard_ack_order.push_back(event_id);
         end else begin
           if (!ev_reset_hit[event_id] && ev_lines_read[event_id] != ev_lines_total[event_id]) begin
@@ -746,7 +804,7 @@ module tb_builder
       end else if (desc_rd.group <= 4) begin
         for (int row = 0; row < 3; row++) begin
           desc_pipe_data[0].rows[row] =
-              pack_sec_desc(store_desc[desc_rd.slot][3*(int'(desc_rd.group)-1)+row]);
+              DescRowWidth'(store_sec[desc_rd.slot][3*(int'(desc_rd.group)-1)+row]);
         end
       end else begin
         error($sformatf("descriptor read of group %0d", desc_rd.group));
@@ -775,8 +833,17 @@ module tb_builder
       event_id = page_owner[page];
       if (event_id < 0) begin
         error($sformatf("line read from free page %0d", page));
-      end else if (ev_state[event_id] != EvTaken || ev_op[event_id] != OpReadout) begin
-        error($sformatf("line read from page %0d of event %0d not in readout", page, event_id));
+      end else if ((ev_state[event_id] == EvCreated && ev_op[event_id] == OpReadout) ||
+                   (ev_state[event_id] == EvTaken && ev_op[event_id] == OpDiscard)) begin
+        // the close line of a readout not yet started, or of a discard
+        if (page_index[page] != 0 || mem_rd.line != '0) begin
+          error($sformatf(
+                "line %0d of page %0d read ahead of its readout or for a discard", mem_rd.line, page
+                ));
+        end
+        ev_close_reads[event_id]++;
+      end else if (ev_state[event_id] != EvTaken) begin
+        error($sformatf("line read from page %0d of event %0d not in a command", page, event_id));
       end else if (int'(mem_rd.line) != page_lines_read[page] ||
                    page_lines_read[page] >= page_lines[page]) begin
         error($sformatf("line %0d of page %0d read out of order", mem_rd.line, page));
@@ -840,6 +907,22 @@ module tb_builder
                 page_lines_read[page],
                 page_lines[page]
                 ));
+        end
+        // The builder reads at most 64 words ahead of the stream, payload only.
+        if (ev_op[event_id] == OpReadout && !ev_reset_hit[event_id]) begin
+          int sent;
+          sent = 0;
+          if (readout_order.size() > 0 && readout_order[0] == event_id) begin
+            sent = sink_words.size() + ((rdo_valid && rdo_ready) ? 1 : 0);
+          end
+          if (sent < page_last_word[page] - 63) begin
+            error($sformatf(
+                  "page %0d returned after %0d words, its last payload word is word %0d",
+                  page,
+                  sent,
+                  page_last_word[page]
+                  ));
+          end
         end
         page_owner[page] = -1;
         ev_pages_freed[event_id]++;
@@ -922,10 +1005,11 @@ module tb_builder
     cycle++;
     if (!rst_n) begin
       if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
-          out_valid || rdo_valid || reset_active) begin
+          out_valid || rdo_valid || reset_active || cmd_ready) begin
         error($sformatf(
               "a port is active during rst_n %b",
               {
+                cmd_ready,
                 desc_rd_valid,
                 mem_rd_valid,
                 next_rd_valid,
@@ -945,7 +1029,7 @@ module tb_builder
       mec_step();
     end else if (!core_rst_n) begin
       if (desc_rd_valid || mem_rd_valid || next_rd_valid || free_valid || ack_valid ||
-          out_valid || out_abort || reset_active) begin
+          out_valid || out_abort || reset_active || cmd_ready) begin
         error("a builder port is active during the run clear");
       end
       models_core_reset();
@@ -1291,7 +1375,7 @@ module tb_builder
     end
   endtask
 
-  // rst_n in mid-stream, then a command in the first cycle after it.
+  // rst_n in mid-stream, with a command waiting from the last cycle of the reset.
   task automatic run_rst_mid_stream();
     int event_id;
     longint release_cycle;
@@ -1319,9 +1403,10 @@ module tb_builder
       event_id = ev_count - 1;
       gen_force_op = -1;
       if (ev_state[event_id] != EvCreated) error("no command waiting after rst_n");
-      wait_cycles(2);
-      if (ev_op[event_id] == OpDiscard && ev_take_cycle[event_id] != release_cycle + 1) begin
-        error("discard not taken in the first cycle after rst_n");
+      wait_cycles(3);
+      // no transfer in the first cycle after the reset, as at the other units
+      if (ev_op[event_id] == OpDiscard && ev_take_cycle[event_id] != release_cycle + 2) begin
+        error("discard not taken in the second cycle after rst_n");
       end
       if (ev_op[event_id] == OpReadout && ev_state[event_id] != EvCreated) begin
         error("readout taken before its record was read");
