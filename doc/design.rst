@@ -31,7 +31,7 @@ Units
    * - ``tev_mem_arb``
      - eight bank arbiters, write priority, read bursts, bank wrappers
    * - ``tev_desc_store``
-     - trigger records and section descriptors in three 64 x 64 macros
+     - trigger records and close records in three 64 x 64 macros
    * - ``tev_builder``
      - event fetch, line fetch and packer (``tev_bld_fetch``, ``tev_bld_lines``,
        ``tev_bld_pack``), page frees and discard walks
@@ -71,10 +71,10 @@ Budgets
      - 8 accesses a cycle, single port each
    * - macro clock to DOUT
      - 9.0 ns (2048 x 64, slow corner)
-     - macro pins driven from flops, DOUT captured in a flop
+     - macro pins driven from flops, DOUT captured in a flop beside its macro
    * - page
      - 256 B = 32 lines, 512 pages
-     - a section of the 4 KiB cap uses at most 16 pages
+     - a section of the 4 KiB cap uses at most 17 pages with its close line
 
 Area budget
 -----------
@@ -192,12 +192,18 @@ written within sixteen cycles of completing, and a link whose FIFO holds four li
 must be served within three cycles. An assertion in ``tev_mem_arb`` checks the
 second form.
 
-Read data returns four cycles after the read is granted: pin flops, macro, one
-capture register and an output register. DOUT of the read bank passes an 8:1
-bank-select mux before the capture register. The 9.0 ns clock to DOUT of the 2048 x
-64 macro at the slow corner plus the mux and the setup time fits the 12.5 ns cycle, so
-one 64-bit capture register serves all eight banks, 448 flops fewer than a capture
-register per bank.
+Read data returns three cycles after the read is granted: pin flops, macro and a
+capture register beside each bank. The 2048 x 64 macro drives DOUT 9.0 ns after the
+clock at the slow corner, which leaves no time to cross the die. The whole-block
+placement showed the former single capture register behind the 8:1 bank-select mux
+missing setup by up to 1.57 ns. Each bank's capture is a ``tev_gated_reg`` clocked
+only in the cycle after that bank was read, with its enable taken straight from a
+flop, so DOUT meets one flop's setup next to its macro and no hold multiplexer is
+needed. The bank select follows the captures in the next cycle and feeds the
+builder's read-data FIFO, which registers it. The output register of the old path is
+gone, so the latency fell from four cycles to three and ``Cfg.MemReadLatency`` is 3.
+The eight captures cost 512 flops and eight clock gates against the 128 flops of the
+old capture and output registers.
 
 Pages
 -----
@@ -417,8 +423,16 @@ length) is used straight from the register file and not copied.
 Descriptor store
 ----------------
 
-Link ``l`` of slot ``s`` is kept in macro ``l mod 3`` at row ``4s + l/3``, and row ``k``
-of the trigger record of slot ``s`` in macro ``k`` at row ``32 + s``. Up to three
+The store keeps the trigger record of each slot and the close record of each link
+and slot (whether the section has data, its first page, and the flags of a section
+without data). The length, CRC and flags of a section with data are in its close
+line in event memory, which the link writes before it releases the record.
+Link ``l`` of slot ``s`` is kept in macro ``l mod 3`` at row ``R s + l/3``, where ``R``
+is ``ceil(NumLinks / 3)`` rounded up to a power of two (4 for twelve links), and row
+``k`` of the trigger record of slot ``s`` in macro ``k`` at row ``8 R + s``. The padding
+keeps the slot and the link of a row plain address fields for any number of links, at
+the cost of unused rows (none at twelve links, eight a macro at nine). Elaboration
+stops with an error if the rows do not fit the 64-row macros. Up to three
 closes are written a cycle. The priority at each macro is the trigger-record write,
 then a read that has waited four cycles, then link closes, then a new read. Reads are
 refused in the cycle after a read, so the response is taken straight from the held
@@ -426,9 +440,17 @@ DOUT of the macros without 192 capture flops. In the same way the slot and link 
 done report are read back from the close address held in the pin flops, and only
 the claim return is kept, once per macro.
 
-The flops of the memory units, counted by Yosys before mapping, are listed below.
-The write-data pins are the only storage over a few hundred bits. They stay in flops
-because every macro input is driven from a flop next to its macro, and the line FIFO
+The store stays in macros although a close record is now 18 bits. Its 3,104 bits
+(96 records and 8 trigger records of 172 bits) would take about 163,000 um2 of flops
+and some 49,000 um2 of read multiplexers, against 151,500 um2 for the three macros
+and 23,500 um2 of cells. Three records of a slot would fit one row of a single
+macro, but that macro would take one close a cycle instead of three, and dropping
+50,500 um2 of macro area with the cells unchanged makes the area ratio worse.
+
+The flops of the memory units in ``make synth`` with each unit as ``TOP`` are listed
+below. The write-data pins and the read captures are the only storage over a few
+hundred bits. They stay in flops because every macro input is driven from a flop
+next to its macro and every DOUT is captured next to its macro, and the line FIFO
 heads that feed the banks sit in the link receivers.
 
 .. list-table::
@@ -438,24 +460,60 @@ heads that feed the banks sit in the link receivers.
      - flops
      - largest groups
    * - ``tev_mem_arb``
-     - 858
-     - macro pins 616 (write data 8 x 64), bank arbiters 96, read return 138
+     - 1,258
+     - macro pins 616 (write data 8 x 64), read captures 512 (8 x 64), bank arbiters
+       96, read return 26
    * - ``tev_page_alloc``
      - 269
      - free-list rings 104, next-table port 45, prefetch queue 43, free-list pins 30
    * - ``tev_desc_store``
-     - 253
-     - macro pins 216 (write data 3 x 64), close arbiters 12, done reports 18
+     - 230
+     - macro pins 199 (write data, 172 bits of 3 x 64 ever set), close arbiters 12,
+       done reports 18
 
 Builder and readout
 -------------------
 
 The builder takes a readout command from the control path only when the readout
 interface takes the first header word. Up to then the event has been prepared (its
-trigger record read) but line fetch has not started, so a builder reset can drop a
-first word still held in the packer's output register and leave the event queued.
-From the first word on, the readout interface has an open fragment that it can close
-by itself, and that is what keeps the DAQ out of a builder reset.
+close records, close lines and trigger record read) but line fetch has not started,
+so a builder reset can drop a first word still held in the packer's output register
+and leave the event queued. From the first word on, the readout interface has an
+open fragment that it can close by itself, and that is what keeps the DAQ out of a
+builder reset.
+
+Preparing a readout
+~~~~~~~~~~~~~~~~~~~
+
+The event fetch stage prepares the next readout while the fragment before it
+streams. It reads the close records of each group of three links from the descriptor
+store, then the close line of every section with data from event memory (line 0 of
+its first page, at most twelve reads), and last the trigger record. The builder keeps
+one entry per link for the prepared readout: the first page and a data bit from the
+record, and the length and flags from the close line, or the record's flags for a
+section without data (30 bits a link). The entries of a group are loaded only once
+the running readout no longer reads them, that is once its last header word is
+sent and line fetch has started the walk of those links. The close-line reads share
+the builder's memory port with line fetch, which goes first, and their responses are
+steered back to the event fetch stage by an owner bit that travels with each read.
+They never enter the read-data FIFO or use its credits. Between these steps the
+stage returns to IDLE, so its snapshot field reads IDLE while it waits for the running
+readout.
+
+Line fetch starts each walk at the close line again, so the close line is the first
+line of every section in the read-data FIFO. The packer takes it from the FIFO as it
+enters the section, with the last header word or with the CRC word of the link
+before, and keeps its length and CRC in two registers. The CRC word follows the
+section's END word from that register. A link in the mask without data gets its END
+word and the CRC of an empty section (``crc32`` of bytes ``00 20 00 20``). A page is
+returned once its last line read is granted and its next pointer is known, so the
+last word taken from a page is a payload word. Only payload and close lines go
+through the credits, and line fetch runs at most eight lines ahead of the packer,
+well inside the 64 words of read-ahead that the specification allows.
+
+The per-link length, flags and CRC of the old descriptors (12 x 61 bits) are gone.
+The header fields of the prepared readout are the only per-link copy, because the
+header needs every link's length before any section is read.
 
 Trigger record
 ~~~~~~~~~~~~~~
@@ -463,20 +521,26 @@ Trigger record
 The trigger record is not copied into the builder. The descriptor store answers a
 read from the macro outputs, which hold the last row read until the next read
 reaches the macros, two cycles after that read is taken. The event fetch stage
-reads the record of the next readout ahead and then makes no other descriptor read
+reads the record of the next readout last and then makes no other descriptor read
 until the packer has the header words that carry it. The packer moves one record
 field a cycle, ahead of the header word that needs it, through a single select into
 a 32-bit register, so the 5.0 ns outputs of the 64 x 64 macros pass one multiplexer
 before a flop.
 
-The section descriptors are read from the sixth header word on, which leaves a gap
-of about one cycle before H8 on an idle descriptor store. They are read at once when
-the readout interface holds the packer or a builder reset comes, because a discard
-behind the readout must not wait for the DAQ. The record rows are then gone, and
-the event fetch stage reads the record again before the packer sends the rest of
-its words and before it takes a discard. The slot is acknowledged only after the
-section descriptors are read, since a readout without links can reach its trailer
-before that.
+A discard behind a started readout reads close records and takes the rows away. It
+is taken during the trigger words of that readout only when the DAQ has held the
+stream for three cycles, so that it never waits for the DAQ, and the record is read
+again after the walk for the words still to be sent. Single cycles of backpressure
+from a full readout FIFO do not count, because the header would then wait for the
+whole walk.
+
+Discards
+~~~~~~~~
+
+A discard walk reads the close records group by group, and for each section with
+data its close line, whose length gives the pages of the chain
+(``ceil((len + 4) / 128)``). It then returns each page after reading its next pointer,
+without reading payload. The close-line read is the only memory read of a discard.
 
 A builder reset acts on all stages in its first cycle:
 
@@ -487,7 +551,9 @@ A builder reset acts on all stages in its first cycle:
 * ``out_abort`` tells the readout interface to close the open fragment after the
   words it holds;
 * a discard walk in the event fetch stage runs on to its end, sharing the next-table
-  port with line fetch.
+  port with line fetch;
+* the preparation of the next readout stops after the reads it has issued, and is
+  started again after the reset.
 
 The slot is acknowledged when its last page is returned. The readout interface
 writes the abort trailer itself: T0 from its word count, a zero T1 and the fragment
@@ -496,24 +562,33 @@ the packer, which a run clear resets together with the rest of the core. A word 
 readout interface takes in the cycle of the abort is counted as queued. The recovery
 controller raises ``rdo_abort`` in the cycle before the core reset reaches the
 builder, so no word of the cut fragment arrives after the abort. ``tev_top`` ORs
-``rdo_abort`` with ``out_abort``.
+``rdo_abort`` with ``out_abort``. The builder takes no command in reset or in the
+first cycle after it.
 
 Builder reset bound
 ~~~~~~~~~~~~~~~~~~~
 
 A chain walk costs one next-pointer read a page. At the top level the builder waits
 at most 12 cycles for the round-robin next-table port, the read takes three cycles,
-and returning the page and stepping on take two more, 17 cycles in all. The 20
-cycles a page of the specification leave a margin. The fixed 200 cycles cover the
-four descriptor reads of a discard or of the cut readout (at most eight cycles
-each; a discard is not taken while the descriptors of a started readout are unread),
-a burst already offered (four lines that can each wait 13 cycles at a bank, plus four cycles of read
-latency), the link steps of both walks and the acknowledge.
+and returning the page and stepping on take two more, 17 cycles in all. A discard
+also reads the close line of each section with data before its walk: at most 12
+cycles at the memory port, three cycles of latency and one to load the page count,
+16 cycles, on a section that has at least one page and whose last page needs no
+next-pointer read. A section of ``n`` pages therefore takes at most
+``16 + 17 (n - 1) + 2 = 17 n + 1`` cycles, within ``20 n``. The fixed 200 cycles cover
+the four record reads of a discard (at most eight cycles each), a burst already
+offered (four lines that can each wait 13 cycles at a bank, plus three cycles of read
+latency), the close-line reads of a preparation already issued, the link steps of
+both walks and the acknowledge. With the close line a section of the 4 KiB cap takes
+17 pages, so ``P`` in the bound of the specification is at most 2 x 12 x 17 = 408 and
+a builder reset takes at most 200 + 20 x 408 = 8,360 cycles, against 7,880 with 16
+pages a section.
 
 The tests ``builder_reset_stall_ready`` and ``builder_reset_stall_pause`` give every
 port its slowest grant (12 cycles at the next table and at the memory, four at the
 descriptor store) and cut a readout of about 180 pages with a discard of the same
-size running. The longest reset we saw was 4,173 cycles, against bounds near 7,000.
+size running. The longest reset we saw was 4,359 cycles (``builder_min_reset_stall_pause``),
+against bounds near 7,100 for the pages of those events.
 
 Flops
 ~~~~~
@@ -524,20 +599,21 @@ Flops
 
    * - group
      - flops
-   * - section descriptors of the running readout, 12 x 61 bits
-     - 732
+   * - sections of the prepared readout, 12 x 30 bits
+     - 360
    * - read-data FIFO, 8 lines of 64 bits, and pointers
      - 522
    * - status, link mask and slot of the prepared readout
      - 23
    * - record field register and its valid flags
      - 35
-   * - packer output register and section CRC
-     - 66
-   * - discard walk, line fetch position, packer sequence and port owners
-     - 256
-   * - builder total (134,300 um2 with 12 clock gates)
-     - 1,634
+   * - packer output register, section CRC and CRC word
+     - 98
+   * - discard walk, line fetch position, close-line reads, packer sequence and
+       port owners
+     - 301
+   * - builder total (120,300 um2 with 24 clock gates)
+     - 1,339
    * - readout FIFO, 2 x 34 bits, and pointers
      - 72
    * - trailer state, word count, fragment CRC and mismatch mask
@@ -545,22 +621,27 @@ Flops
    * - readout interface total (18,400 um2 with 2 clock gates)
      - 139
 
-The descriptors of each group of three links, each entry of the read-data FIFO and
-each entry of the readout FIFO are held in a ``tev_gated_reg``, which is clocked
-only when it is written (see Clock gates), so these 1,312 flops have no hold
-multiplexer. None of these stores fits a macro better than flops. The descriptors are read by
-three consumers in different orders (header words, line fetch and section ends, CRC
-words), and a 64 x 64 macro is 50,500 um2 against about 36,000 um2 for the 732
+The builder figures are from ``make synth TOP=tev_builder`` on the close-line RTL,
+against 134,100 um2 and 1,634 flops before it, when the builder held the length, CRC
+and flags of every link of the running readout (732 flops). The readout interface
+did not change and keeps its earlier figures. ``syn/area.sh`` stops on a unit
+without macros, so the builder figures are read from the Yosys report
+(``synth_stat.txt``).
+
+The first page of each group of three links, the length and flags of each link,
+each entry of the read-data FIFO and each entry of the readout FIFO are held in a
+``tev_gated_reg``, which is clocked only when it is written (see Clock gates), so
+these flops have no hold multiplexer. None of these stores fits a macro better than
+flops. The sections are read by the header words and by line fetch in different
+orders, and a 64 x 64 macro is 50,500 um2 against about 18,000 um2 for the 360
 flops. The read-data FIFO would need two 64 x 32 two-port macros of 52,600 um2 each
 for 25,000 um2 of flops. Its depth is set by the credits that keep the stream busy:
-with six lines ``builder_utilization`` falls from 99.5% to 83%. A re-read of the
-stored CRCs from the descriptor store for the CRC words would save 384 flops but
-stall the twelve CRC words on four reads of at least three cycles each.
+with seven lines ``builder_utilization`` gives 98.7 % at the three-cycle read
+latency (96.8 % at four), against 99.8 % with eight.
 
 The readout FIFO holds two words, the fewest that pass a word a cycle, because
 ``tev_fifo`` does not take a word while full. With two words ``top_target_rdo_util``
-gives the figure listed in the README. One word halves the rate. The read-data FIFO
-keeps eight lines: with seven ``builder_utilization`` falls to 96.8%. Both FIFOs
+gives the figure listed in the README. One word halves the rate. Both FIFOs
 also run at their smallest legal depths (one word, and one burst of lines) in the
 ``builder_min_*`` tests, with builder resets, ``rst_n`` in mid-stream, backpressure,
 pause and run clear.

@@ -115,7 +115,7 @@ module tev_bld_fetch #(
   logic [1:0] walk_lane_q;
   page_t lane_page_q[LinksPerGroup];
   claim_t lane_pages_q[LinksPerGroup];
-  logic [LinksPerGroup-1:0] lane_close_q;  // length not known yet
+  logic [2:0] lane_close_q;  // length not known yet
   logic walk_asked_q;  // close line of the lane asked for
   walk_next_e walk_next_q;
   page_t walk_next_page_q;
@@ -149,22 +149,7 @@ module tev_bld_fetch #(
     end
   end
 
-  // COMMAND INTAKE
-  // The sections of the next readout are read group by group, each once the running
-  // readout no longer needs those links, then their close lines, and the trigger
-  // record last, so that it stays on the descriptor rows until the packer has sent
-  // its words. A discard that takes the rows away from a started readout is followed
-  // by a read of the record again for the words still to be sent.
-  logic   idle_state;
-  logic   take_prep;
-  logic   take_load;
-  logic   take_record;
-  logic   take_reread;
-  logic   take_discard;
-  links_t load_links;
-
-  assign idle_state = state_q == FetchIdle;
-
+  // DAQ HOLD
   // A discard goes ahead of the header words of a started readout only while the DAQ
   // holds the stream. Single cycles of backpressure from a full readout FIFO do not
   // count, because the header would then wait for the whole walk.
@@ -185,9 +170,25 @@ module tev_bld_fetch #(
       held_q <= held_q + 1'b1;
     end
   end
+
+  // COMMAND INTAKE
+  // The sections of the next readout are read group by group, each once the running
+  // readout no longer needs those links, then their close lines, and the trigger
+  // record last, so that it stays on the descriptor rows until the packer has sent
+  // its words. A discard that takes the rows away from a started readout is followed
+  // by a read of the record again for the words still to be sent.
+  logic   idle_state;
+  logic   take_prep;
+  logic   take_load;
+  logic   take_record;
+  logic   take_reread;
+  logic   take_discard;
+  links_t load_links;
+
+  assign idle_state = state_q == FetchIdle;
   assign load_links = group_links(load_group_q);
-  assign take_prep = idle_state && active_q && cmd_valid && !hold && (cmd.op == BLD_READOUT) && !prep_q &&
-      !prepared_q && !record_busy_q;
+  assign take_prep = idle_state && active_q && cmd_valid && !hold &&
+      (cmd.op == BLD_READOUT) && !prep_q && !prepared_q && !record_busy_q;
   assign take_load = idle_state && prep_q && !hold && (load_group_q < group_t'(NumGroups)) &&
       ((secs_free & load_links) == load_links);
   assign take_record = idle_state && prep_q && !hold && (load_group_q == group_t'(NumGroups)) &&
