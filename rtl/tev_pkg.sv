@@ -31,7 +31,7 @@ package tev_pkg;
       SparePages: 4,
       MaxCapWords: 2048,
       ReadBurst: 4,
-      MemReadLatency: 4,
+      MemReadLatency: 3,
       NextReadLatency: 3,
       DescReadLatency: 3,
       OutFifoDepth: 2,
@@ -258,6 +258,15 @@ package tev_pkg;
     slot_t  slot;
     claim_t claim_return;
   } sec_done_t;
+
+  // Section of the readout that the builder prepares, from its close record and its
+  // close line
+  typedef struct packed {
+    logic       has_data;
+    page_t      first_page;
+    sec_len_t   len;
+    sec_flags_t flags;
+  } bld_sec_t;
 
   typedef struct packed {
     slot_t     slot;
