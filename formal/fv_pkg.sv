@@ -22,20 +22,19 @@ package fv_pkg;
   localparam tev_cfg_t FvCfg = fv_small_cfg();
 
   // REGISTERS
-  // Caps of 1, 128, 129 and 256 words give claims of one or two pages on both sides
-  // of a page boundary.
+  // A claim covers the cap and a close line of four words. Caps of 1, 124, 125 and
+  // 252 words give claims of one or two pages on both sides of a page boundary.
   function automatic sec_len_t fv_cap(logic [1:0] pick);
     case (pick)
       2'd0: return sec_len_t'(1);
-      2'd1: return sec_len_t'(128);
-      2'd2: return sec_len_t'(129);
-      default: return sec_len_t'(256);
+      2'd1: return sec_len_t'(124);
+      2'd2: return sec_len_t'(125);
+      default: return sec_len_t'(252);
     endcase
   endfunction
 
   function automatic claim_t fv_claim(sec_len_t cap);
-    localparam int unsigned ClaimShift = $clog2(WordsPerPage);
-    return claim_t'(cap >> ClaimShift) + claim_t'(cap[ClaimShift-1:0] != '0);
+    return claim_t'((32'(cap) + 32'd4 + 32'(WordsPerPage) - 1) / 32'(WordsPerPage));
   endfunction
 
 endpackage

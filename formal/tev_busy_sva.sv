@@ -28,6 +28,7 @@ module tev_busy_sva #(
   localparam int unsigned NumSlots = Cfg.NumSlots;
   localparam int unsigned ClaimShift = $clog2(WordsPerPage);
   localparam int unsigned AvailWidth = PageCountWidth + 1;
+  localparam int unsigned CloseWords = 4;  // the close line at line 0 of the first page
 
   typedef logic [AvailWidth-1:0] avail_t;
 
@@ -49,8 +50,8 @@ module tev_busy_sva #(
     event_claim = '0;
     returns     = '0;
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      link_claim[link] = claim_t'(ctl.cap[link] >> ClaimShift) +
-          claim_t'(ctl.cap[link][ClaimShift-1:0] != '0);
+      link_claim[link] = claim_t'((32'(ctl.cap[link]) + CloseWords + 32'(WordsPerPage) - 1) >>
+                                  ClaimShift);
       if (link_en_q[link]) begin
         event_claim = event_claim + avail_t'(link_claim[link]);
       end

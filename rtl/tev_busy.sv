@@ -40,7 +40,6 @@ module tev_busy #(
   import tev_pkg::*;
 
   localparam int unsigned EventClaimWidth = $clog2(MaxLinks * PagesPerSecMax + 1);
-  localparam int unsigned PageShift = $clog2(WordsPerPage);
   localparam int unsigned SumWidth = PageCountWidth + 4;  // signed page arithmetic
   localparam int unsigned AgeWidth = TimeWidth + 1;
 
@@ -51,7 +50,7 @@ module tev_busy #(
   // EVENT CLAIM
   // Registered, so it is the claim of the link mask of the previous cycle, the one
   // in which the L0 now judged was presented. The caps are locked while events are
-  // in flight.
+  // in flight. A link's claim covers its cap and the close line of its section.
   claim_t       link_claim[NumLinks];
   event_claim_t claim_sum;
   event_claim_t claim;
@@ -59,7 +58,7 @@ module tev_busy #(
   always_comb begin
     claim_sum = '0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      link_claim[l] = claim_t'(ctl.cap[l] >> PageShift) + claim_t'(ctl.cap[l][PageShift-1:0] != '0);
+      link_claim[l] = claim_of_cap(ctl.cap[l]);
       if (ctl.link_en[l]) begin
         claim_sum = claim_sum + event_claim_t'(link_claim[l]);
       end

@@ -9,6 +9,7 @@ module tb_ctrl;
   localparam int NumSlots = Cfg.NumSlots;
   localparam int OrbitLen = 3564;
   localparam int FillCycles = 12;
+  localparam int CloseLineWords = 4;  // a claim covers the cap and the close line
 
   // CLOCK, RESET AND DUT SIGNALS
   logic                            clk;
@@ -182,7 +183,7 @@ module tb_ctrl;
   bit models_on;
 
   function automatic int claim_of_link(int l);
-    return (int'(ctl.cap[l]) + WordsPerPage - 1) / WordsPerPage;
+    return (int'(ctl.cap[l]) + CloseLineWords + WordsPerPage - 1) / WordsPerPage;
   endfunction
 
   function automatic int pick_up_to(int max);
@@ -597,7 +598,8 @@ module tb_ctrl;
     ctl.slot_reserve = 1;
     ctl.page_reserve = 24;
     ctl.halt_mask = '0;
-    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = 256;
+    // two pages a link with the close line, 24 an event
+    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = 252;
     free_init = 488;
     adv_delay_max = 6;
     slow_link = -1;

@@ -28,6 +28,7 @@ module tb_ctrl_model #(
 
   localparam int NumSlots = Cfg.NumSlots;
   localparam int NumLinks = Cfg.NumLinks;
+  localparam int CloseLineWords = 4;  // a claim covers the cap and the close line
 
   typedef enum int {
     FREE,
@@ -108,7 +109,7 @@ module tb_ctrl_model #(
   function automatic int link_claim(int l);
     int cap;
     cap = int'(ctl.cap[l]);
-    return (cap + WordsPerPage - 1) / WordsPerPage;
+    return (cap + CloseLineWords + WordsPerPage - 1) / WordsPerPage;
   endfunction
 
   function automatic int event_claim();
