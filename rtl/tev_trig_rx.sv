@@ -53,21 +53,6 @@ module tev_trig_rx #(
 
   import tev_pkg::*;
 
-  localparam int unsigned RankWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
-  localparam int unsigned CountWidth = $clog2(NumSlots + 1);
-
-  typedef logic [RankWidth-1:0] rank_t;
-  typedef logic [CountWidth-1:0] count_t;
-
-  function automatic count_t count_ones(logic [NumSlots-1:0] bits);
-    count_t total;
-    total = '0;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      total = total + count_t'(bits[s]);
-    end
-    return total;
-  endfunction
-
   function automatic slot_t lowest_slot(logic [NumSlots-1:0] bits);
     slot_t found;
     found = '0;
@@ -102,19 +87,22 @@ module tev_trig_rx #(
   end
 
   // SLOT RECORDS
-  orbit_cnt_t  slot_orbit  [NumSlots];
-  bunch_time_t slot_l0_time[NumSlots];
-  rank_t       slot_rank   [NumSlots];
+  orbit_cnt_t                 slot_orbit  [NumSlots];
+  bunch_time_t                slot_l0_time[NumSlots];
+  // older_than[s][t]: the L0 of slot t came before the L0 of slot s. Both pending
+  // queues keep L0 order, because a decision times out every older entry of its
+  // queue, so this one matrix orders both.
+  logic        [NumSlots-1:0] older_than  [NumSlots];
 
   // MESSAGE DECODE
-  logic        taken;
-  logic        bad_type;
-  logic        bad_cluster;
-  logic        legal;
-  logic        is_l0;
-  logic        is_l1;
-  logic        is_l2;
-  logic        is_reject;
+  logic                       taken;
+  logic                       bad_type;
+  logic                       bad_cluster;
+  logic                       legal;
+  logic                       is_l0;
+  logic                       is_l1;
+  logic                       is_l2;
+  logic                       is_reject;
 
   assign taken = msg_valid;
   assign bad_type = msg.kind > TRIG_L2R;
@@ -199,7 +187,6 @@ module tev_trig_rx #(
   logic                       counters_ok;
   logic                       apply;
   logic                       outside_window;
-  rank_t                      hit_rank;
   bc_cnt_t                    hit_bc;
   orbit_cnt_t                 hit_orbit;
   bunch_time_t                hit_age;
@@ -211,12 +198,7 @@ module tev_trig_rx #(
     candidate   = is_l1 ? (slot_wait_l1 & ~expire_l1 & evt_match)
                         : (pending_l2 & ~expire_l2 & evt_match);
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      first_candidate[s] = candidate[s];
-      for (int unsigned t = 0; t < NumSlots; t++) begin
-        if (candidate[t] && slot_rank[t] < slot_rank[s]) begin
-          first_candidate[s] = 1'b0;
-        end
-      end
+      first_candidate[s] = candidate[s] && (candidate & older_than[s]) == '0;
     end
   end
 
@@ -230,23 +212,19 @@ module tev_trig_rx #(
 
   always_comb begin
     decision_slot = '0;
-    hit_rank      = '0;
     hit_bc        = '0;
     hit_orbit     = '0;
     hit_age       = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       decision_slot = decision_slot | (slot_t'(s) & {SlotWidth{first_candidate[s]}});
-      hit_rank      = hit_rank | (slot_rank[s] & {RankWidth{first_candidate[s]}});
       hit_bc        = hit_bc | (slot_bc[s] & {$bits(bc_cnt_t) {first_candidate[s]}});
       hit_orbit     = hit_orbit | (slot_orbit[s] & {$bits(orbit_cnt_t) {first_candidate[s]}});
       hit_age       = hit_age | (slot_age[s] & {TimeWidth{first_candidate[s]}});
     end
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      older[s] = 1'b0;
-      for (int unsigned t = 0; t < NumSlots; t++) begin
-        if (first_candidate[t] && slot_rank[s] < slot_rank[t]) begin
-          older[s] = level_queue[s];
-        end
+    older = '0;
+    for (int unsigned t = 0; t < NumSlots; t++) begin
+      if (first_candidate[t]) begin
+        older = level_queue & older_than[t];
       end
     end
   end
@@ -311,47 +289,74 @@ module tev_trig_rx #(
     end
   end
 
-  // SLOT RECORD AND RANK UPDATE
-  count_t l1_count;
-  count_t l2_count;
-  count_t l1_leaving;
-  count_t l2_leaving;
-  rank_t  l1_tail_rank;
-  rank_t  l2_tail_rank;
+  // SLOT RECORD AND ORDER
+  // The record is loaded through a clock gate whose enable comes from the port
+  // register and the slot states alone, so every legal L0 loads the slot it would
+  // take. A refused L0 leaves that slot free, and the record of a free slot is never
+  // read: a slot whose timeout entry waits is not allocatable.
+  typedef struct packed {
+    evt_cnt_t    evt;
+    bc_cnt_t     bc;
+    orbit_cnt_t  orbit;
+    bunch_time_t l0_time;
+  } slot_record_t;
 
-  assign l1_count = count_ones(slot_wait_l1);
-  assign l2_count = count_ones(pending_l2);
-  // Leaving entries are a prefix of their queue: the expired ones, or the applied
-  // decision's entry and every older one, which covers the expired ones.
-  assign l1_leaving = (apply && is_l1) ? count_t'(hit_rank) + 1'b1 : count_ones(expire_l1);
-  assign l2_leaving = (apply && is_l2) ? count_t'(hit_rank) + 1'b1 : count_ones(expire_l2);
-  assign l1_tail_rank = rank_t'(l1_count - l1_leaving);
-  assign l2_tail_rank = rank_t'(l2_count - l2_leaving);
+  slot_record_t l0_record;
 
-  always_ff @(posedge clk) begin
-    if (l0_take) begin
-      slot_evt[l0_slot]     <= msg.evt;
-      slot_bc[l0_slot]      <= msg.bc;
-      slot_orbit[l0_slot]   <= msg.orbit;
-      slot_l0_time[l0_slot] <= now;
-    end
+  assign l0_record = '{evt: msg.evt, bc: msg.bc, orbit: msg.orbit, l0_time: now};
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_record
+    slot_record_t record;
+
+    tev_gated_reg #(
+        .data_t(slot_record_t)
+    ) u_record (
+        .clk   (clk),
+        .enable(is_l0 && l0_slot == slot_t'(s) && allocatable[s]),
+        .d     (l0_record),
+        .q     (record)
+    );
+
+    assign slot_evt[s]     = record.evt;
+    assign slot_bc[s]      = record.bc;
+    assign slot_orbit[s]   = record.orbit;
+    assign slot_l0_time[s] = record.l0_time;
   end
+
+  // A slot taken by an L0 is younger than every other slot. The order is kept for
+  // the pairs s < t only, in pair_order[s][t], and the other half is its complement,
+  // which is exact for every pair of occupied slots.
+  logic [NumSlots-1:0] pair_order[NumSlots];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        slot_rank[s] <= '0;
+        pair_order[s] <= '0;
       end
-    end else begin
+    end else if (l0_take) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (l0_take && l0_slot == slot_t'(s)) begin
-          slot_rank[s] <= l1_tail_rank;
-        end else if (l1_accept && decision_slot == slot_t'(s)) begin
-          slot_rank[s] <= l2_tail_rank;
-        end else if (slot_wait_l1[s]) begin
-          slot_rank[s] <= slot_rank[s] - rank_t'(l1_leaving);
-        end else if (pending_l2[s]) begin
-          slot_rank[s] <= slot_rank[s] - rank_t'(l2_leaving);
+        for (int unsigned t = 0; t < NumSlots; t++) begin
+          if (t <= s) begin
+            pair_order[s][t] <= 1'b0;
+          end else if (l0_slot == slot_t'(s)) begin
+            pair_order[s][t] <= 1'b1;
+          end else if (l0_slot == slot_t'(t)) begin
+            pair_order[s][t] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (s < t) begin
+          older_than[s][t] = pair_order[s][t];
+        end else if (s > t) begin
+          older_than[s][t] = !pair_order[t][s];
+        end else begin
+          older_than[s][t] = 1'b0;
         end
       end
     end
@@ -469,22 +474,19 @@ module tev_trig_rx #(
   endclocking
   default disable iff (!rst_n);
 
-  // queue ranks are a permutation of 0 to count-1
-  logic ranks_ok;
+  // the order is a strict order on the slots of each queue
+  logic order_ok;
 
   always_comb begin
-    ranks_ok = 1'b1;
+    order_ok = 1'b1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (slot_wait_l1[s] && count_t'(slot_rank[s]) >= l1_count) begin
-        ranks_ok = 1'b0;
-      end
-      if (pending_l2[s] && count_t'(slot_rank[s]) >= l2_count) begin
-        ranks_ok = 1'b0;
+      if (older_than[s][s]) begin
+        order_ok = 1'b0;
       end
       for (int unsigned t = 0; t < NumSlots; t++) begin
-        if (s != t && slot_rank[s] == slot_rank[t] &&
-            ((slot_wait_l1[s] && slot_wait_l1[t]) || (pending_l2[s] && pending_l2[t]))) begin
-          ranks_ok = 1'b0;
+        if (s != t && older_than[s][t] == older_than[t][s] &&
+            ((slot_wait_l1[s] || pending_l2[s]) && (slot_wait_l1[t] || pending_l2[t]))) begin
+          order_ok = 1'b0;
         end
       end
     end
@@ -496,17 +498,36 @@ module tev_trig_rx #(
   always_comb begin
     prefix_ok = 1'b1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (slot_wait_l1[s] && (leave_l1[s] != (count_t'(slot_rank[s]) < l1_leaving))) begin
-        prefix_ok = 1'b0;
-      end
-      if (pending_l2[s] && (l2_decide[s] != (count_t'(slot_rank[s]) < l2_leaving))) begin
-        prefix_ok = 1'b0;
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (leave_l1[s] && slot_wait_l1[t] && older_than[s][t] && !leave_l1[t]) begin
+          prefix_ok = 1'b0;
+        end
+        if (l2_decide[s] && pending_l2[t] && older_than[s][t] && !l2_decide[t]) begin
+          prefix_ok = 1'b0;
+        end
       end
     end
   end
 
-  assert property (ranks_ok)
-  else $error("tev_trig_rx: queue ranks are not a permutation");
+  // every slot waiting for L2 is older than every slot waiting for L1
+  logic queues_ok;
+
+  always_comb begin
+    queues_ok = 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      for (int unsigned t = 0; t < NumSlots; t++) begin
+        if (pending_l2[s] && slot_wait_l1[t] && !older_than[t][s]) begin
+          queues_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  assert property (order_ok)
+  else $error("tev_trig_rx: slot order is not a strict order");
+
+  assert property (queues_ok)
+  else $error("tev_trig_rx: an L1-accepted event is younger than one waiting for L1");
 
   assert property (prefix_ok)
   else $error("tev_trig_rx: entries left a pending queue behind its head");

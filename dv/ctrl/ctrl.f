@@ -1,4 +1,5 @@
 rtl/tev_pkg.sv
+rtl/common/tev_gated_reg.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv
