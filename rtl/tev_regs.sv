@@ -49,7 +49,9 @@ module tev_regs #(
   localparam int unsigned LinkEvents = $bits(link_ev_t);
   localparam int unsigned NumLinks = Cfg.NumLinks;
   localparam int unsigned NumLinkCounters = NumLinks * LinkEvents;
-  localparam int unsigned CounterIndexWidth = $clog2(NumLinkCounters + 32'(VIOL_BAD_TYPE));
+  localparam int unsigned NumRamCounters = NumLinkCounters + 32'(VIOL_BAD_TYPE);
+  localparam int unsigned NumWrapping = NumBusyCauses + 5;
+  localparam int unsigned CounterIndexWidth = $clog2(NumRamCounters + NumWrapping);
 
   typedef logic [ApbAddrWidth-1:0] addr_t;
   typedef logic [DataWidth-1:0] data_t;
@@ -141,7 +143,7 @@ module tev_regs #(
     value.link_timeout = 16'd2000;
     value.reaction_time = 16'd40;
     value.slot_reserve = 4'd1;
-    value.page_reserve = 10'd96;
+    value.page_reserve = 10'd108;  // one claim of twelve links at the default cap
     for (int unsigned link = 0; link < NumLinks; link++) begin
       value.cap[link] = 12'd1024;
     end
@@ -273,16 +275,29 @@ module tev_regs #(
     return result;
   endfunction
 
+  function automatic logic is_locked(reg_code_t code);
+    return code inside {RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout,
+                        RegLinkTimeout, RegLinkCap, RegBcOffset};
+  endfunction
+
+  // Writable registers and windows, and RegNone, which is refused as unmapped
+  function automatic logic is_read_only(reg_code_t code);
+    return !(code inside {RegNone, RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime,
+                          RegReserve, RegHaltMask, RegIrqStatus, RegIrqEnable, RegInjCtrl,
+                          RegPattern, RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window,
+                          RegL2Timeout, RegLinkTimeout, RegLinkCap, RegBcOffset});
+  endfunction
+
   // SETUP PHASE
   // The address is decoded from the APB inputs in the setup phase and only the
   // register code and word offset are kept, so the access phase starts from a few
-  // flops with a small load.
-  decode_t setup_decode;
-  reg_code_t    target;
-  offset_t offset;
-  data_t   write_data;
-  logic    write_q;
-  logic    full_strobe;
+  // flops with a small load. The refusal of a write is decided here as well, so
+  // PREADY and PSLVERR of the access phase leave flops.
+  decode_t   setup_decode;
+  reg_code_t target;
+  offset_t   offset;
+  data_t     write_data;
+  logic      write_q;
 
   assign setup_decode = decode(apb_req.paddr);
 
@@ -301,50 +316,60 @@ module tev_regs #(
     end
   end
 
-  // The link and violation counters live in a RAM, which is read in the setup phase,
-  // so their reads have the timing of every other register.
+  // The link and violation counters and the upper halves of the 32-bit counters
+  // live in a RAM, which is read in the setup phase, so their reads have the timing
+  // of every other register. The 32-bit counters follow the link and violation
+  // counters in the order of the busy causes, then DT_TOTAL, RUN_CYCLES,
+  // L0_WHILE_BUSY, EVENTS_READ and EVENTS_DISCARDED.
   typedef logic [CounterIndexWidth-1:0] counter_index_t;
 
   logic           count_read;
   counter_index_t count_read_index;
 
-  assign count_read = decode_load && !apb_req.pwrite
-                   && (setup_decode.target == RegLinkErr || (setup_decode.target == RegViolCount
-                   && setup_decode.offset != offset_t'(VIOL_NONE)
-                   && setup_decode.offset <= offset_t'(VIOL_BAD_TYPE)));
-  assign count_read_index = setup_decode.target == RegLinkErr
-                          ? counter_index_t'(setup_decode.offset)
-                          : counter_index_t'(NumLinkCounters + 32'(setup_decode.offset) - 1);
+  always_comb begin
+    count_read = 1'b1;
+    count_read_index = '0;
+    case (setup_decode.target)
+      RegLinkErr: count_read_index = counter_index_t'(setup_decode.offset);
+      RegViolCount: begin
+        count_read = setup_decode.offset != offset_t'(VIOL_NONE)
+                  && setup_decode.offset <= offset_t'(VIOL_BAD_TYPE);
+        count_read_index = counter_index_t'(NumLinkCounters + 32'(setup_decode.offset) - 1);
+      end
+      RegDtCause: count_read_index = counter_index_t'(NumRamCounters + 32'(setup_decode.offset));
+      RegDtTotal: count_read_index = counter_index_t'(NumRamCounters + NumBusyCauses);
+      RegRunCycles: count_read_index = counter_index_t'(NumRamCounters + NumBusyCauses + 1);
+      RegL0WhileBusy: count_read_index = counter_index_t'(NumRamCounters + NumBusyCauses + 2);
+      RegEventsRead: count_read_index = counter_index_t'(NumRamCounters + NumBusyCauses + 3);
+      RegEventsDiscarded: begin
+        count_read_index = counter_index_t'(NumRamCounters + NumBusyCauses + 4);
+      end
+      default: count_read = 1'b0;
+    endcase
+    count_read = count_read && decode_load && !apb_req.pwrite;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target      <= RegNone;
-      offset      <= '0;
-      write_data  <= '0;
-      write_q     <= 1'b0;
-      full_strobe <= 1'b0;
+      target     <= RegNone;
+      offset     <= '0;
+      write_data <= '0;
+      write_q    <= 1'b0;
     end else if (decode_load) begin
-      target      <= setup_decode.target;
-      offset      <= setup_decode.offset;
-      write_data  <= apb_req.pwdata;
-      write_q     <= apb_req.pwrite;
-      full_strobe <= apb_req.pstrb == 4'b1111;
+      target     <= setup_decode.target;
+      offset     <= setup_decode.offset;
+      write_data <= apb_req.pwdata;
+      write_q    <= apb_req.pwrite;
     end
   end
 
   // COUNTERS
-  logic                       violation;
-  logic [     CountWidth-1:0] busy_cycles;
-  logic [     CountWidth-1:0] cause_cycles     [NumBusyCauses];
-  logic [     CountWidth-1:0] run_cycles;
-  logic [     CountWidth-1:0] l0_while_busy;
-  logic [     CountWidth-1:0] events_read;
-  logic [     CountWidth-1:0] events_discarded;
-  logic [      HalfWidth-1:0] acq_last;
-  logic [      HalfWidth-1:0] acq_max;
-  logic [      HalfWidth-1:0] rdo_last;
-  logic [      HalfWidth-1:0] rdo_max;
-  logic [SaturatingWidth-1:0] count_read_value;
+  logic                  violation;
+  logic [ HalfWidth-1:0] acq_last;
+  logic [ HalfWidth-1:0] acq_max;
+  logic [ HalfWidth-1:0] rdo_last;
+  logic [ HalfWidth-1:0] rdo_max;
+  logic [CountWidth-1:0] count_read_value;
 
   assign violation = log_valid && log.code != VIOL_NONE;
 
@@ -363,12 +388,6 @@ module tev_regs #(
       .viol_code       (log.code),
       .link_ev         (link_ev),
       .events          (events),
-      .busy_cycles     (busy_cycles),
-      .cause_cycles    (cause_cycles),
-      .run_cycles      (run_cycles),
-      .l0_while_busy   (l0_while_busy),
-      .events_read     (events_read),
-      .events_discarded(events_discarded),
       .acq_last        (acq_last),
       .acq_max         (acq_max),
       .rdo_last        (rdo_last),
@@ -385,30 +404,10 @@ module tev_regs #(
   data_t     status_word;
   data_t     pages_word;
   data_t     read_data;
-  logic      mapped;
-  logic      read_only;
-  logic      locked_register;
-  logic      window_target;
   logic      log_window;
 
   assign link_index = link_id_t'(offset);
-  assign mapped = target != RegNone;
   assign log_window = target == RegLog;
-  assign window_target = target == RegLog || target == RegPattern;
-
-  always_comb begin
-    read_only = 1'b0;
-    locked_register = 1'b0;
-    case (target)
-      RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout,
-      RegLinkTimeout, RegLinkCap, RegBcOffset:
-      locked_register = 1'b1;
-      RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve,
-      RegHaltMask, RegIrqStatus, RegIrqEnable, RegInjCtrl, RegPattern, RegNone:
-      ;
-      default: read_only = 1'b1;
-    endcase
-  end
 
   // SNAPSHOT
   localparam int unsigned SnapshotIndexWidth = $clog2(SnapshotWords);
@@ -464,16 +463,12 @@ module tev_regs #(
       RegPages: read_data = pages_word;
       RegIrqStatus: read_data = DataWidth'(irq_status);
       RegIrqEnable: read_data = DataWidth'(irq_enable);
-      RegDtTotal: read_data = busy_cycles;
-      RegDtCause: read_data = cause_cycles[offset[2:0]];
-      RegRunCycles: read_data = run_cycles;
-      RegL0WhileBusy: read_data = l0_while_busy;
+      RegDtTotal, RegDtCause, RegRunCycles, RegL0WhileBusy, RegEventsRead, RegEventsDiscarded:
+      read_data = count_read_value;
       RegAcqLast: read_data = DataWidth'(acq_last);
       RegAcqMax: read_data = DataWidth'(acq_max);
       RegRdoLast: read_data = DataWidth'(rdo_last);
       RegRdoMax: read_data = DataWidth'(rdo_max);
-      RegEventsRead: read_data = events_read;
-      RegEventsDiscarded: read_data = events_discarded;
       RegSnapshot: read_data = snapshot[offset[SnapshotIndexWidth-1:0]];
       RegSnapStatus: read_data = DataWidth'({snapshot_frozen, snapshot_valid});
       RegViolCount: begin
@@ -489,39 +484,60 @@ module tev_regs #(
     endcase
   end
 
-  // RECOVERY REQUESTS
-  logic carries_request;
-  logic several_requests;
-  logic request_refused;
+  // WRITE CHECK
+  // Judged in the decode cycle from the APB inputs. RECOVERY_BUSY of the next cycle
+  // is known here: it falls only after a request is done or with a halt clear,
+  // and it rises only with a request that the register file forwards, which cannot
+  // come from the decode cycle. The lock uses RUN_EN of this and the previous
+  // cycle, because an L0 presented while RUN_EN was still set is taken in this
+  // cycle and clears RUN_IDLE only in the next.
+  logic run_en_previous;
+  logic recovery_busy_next;
+  logic setup_carries_request;
+  logic setup_several_requests;
+  logic setup_locked;
+  logic setup_cap_in_range;
+  logic setup_window;
+  logic setup_refused;
+  logic setup_error;
 
-  assign carries_request = (target == RegCmd && (write_data[CmdHaltClear]
-                                               || write_data[CmdBuilderReset]
-                                               || write_data[CmdRunClear]))
-                        || (target == RegLinkReset && |write_data[NumLinks-1:0]);
-  assign several_requests = target == RegCmd
-                         && ((write_data[CmdHaltClear] && write_data[CmdBuilderReset])
-                          || (write_data[CmdHaltClear] && write_data[CmdRunClear])
-                          || (write_data[CmdBuilderReset] && write_data[CmdRunClear]));
-  assign request_refused = (carries_request && rcv.busy) || several_requests;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_en_previous <= 1'b0;
+    end else begin
+      run_en_previous <= ctl.run_en;
+    end
+  end
 
-  // ACCESS CHECK
-  logic access;
-  logic locked;
-  logic cap_in_range;
-  logic write_refused;
-  logic slave_error;
-  logic write_enable;
+  assign recovery_busy_next = rcv.busy && !cmd.halt_clear && !rcv.builder_reset_done
+                           && !rcv.link_reset_done && !rcv.run_clear_done;
+  assign setup_carries_request = (setup_decode.target == RegCmd
+                               && (apb_req.pwdata[CmdHaltClear] || apb_req.pwdata[CmdBuilderReset]
+                               || apb_req.pwdata[CmdRunClear]))
+                              || (setup_decode.target == RegLinkReset
+                               && |apb_req.pwdata[NumLinks-1:0]);
+  assign setup_several_requests = setup_decode.target == RegCmd
+      && ((apb_req.pwdata[CmdHaltClear] && apb_req.pwdata[CmdBuilderReset])
+       || (apb_req.pwdata[CmdHaltClear] && apb_req.pwdata[CmdRunClear])
+       || (apb_req.pwdata[CmdBuilderReset] && apb_req.pwdata[CmdRunClear]));
+  assign setup_locked = ctl.run_en || run_en_previous || !stat.run_idle;
+  assign setup_cap_in_range = apb_req.pwdata >= data_t'(1)
+                           && apb_req.pwdata <= data_t'(Cfg.MaxCapWords);
+  assign setup_window = setup_decode.target == RegLog || setup_decode.target == RegPattern;
+  always_comb begin
+    setup_refused = apb_req.pstrb != 4'b1111 || is_read_only(setup_decode.target);
+    if (is_locked(setup_decode.target) && setup_locked) begin
+      setup_refused = 1'b1;
+    end
+    if (setup_decode.target == RegLinkCap && !setup_cap_in_range) begin
+      setup_refused = 1'b1;
+    end
+    if ((setup_carries_request && recovery_busy_next) || setup_several_requests) begin
+      setup_refused = 1'b1;
+    end
+  end
 
-  assign access = apb_req.psel && apb_req.penable && ready;
-  assign locked = ctl.run_en || !stat.run_idle;
-  assign cap_in_range = write_data >= data_t'(1) && write_data <= data_t'(Cfg.MaxCapWords);
-  assign write_refused = !full_strobe
-                      || read_only
-                      || (locked_register && locked)
-                      || (target == RegLinkCap && !cap_in_range)
-                      || request_refused;
-  assign slave_error = !mapped || (write_q && write_refused);
-  assign write_enable = access && write_q && !slave_error;
+  assign setup_error = setup_decode.target == RegNone || (apb_req.pwrite && setup_refused);
 
   // REGISTER WINDOWS
   typedef enum logic [1:0] {
@@ -530,6 +546,9 @@ module tev_regs #(
     WIN_ANSWER
   } win_state_e;
 
+  logic       access;
+  logic       forward;  // the access goes to a window unit
+  logic       error_q;  // the access is refused
   win_state_e win_state;
   logic       window_access;
   logic       window_request;
@@ -539,7 +558,19 @@ module tev_regs #(
   win_rsp_t   answer;
   win_req_t   window_req;
 
-  assign window_access = access && window_target && !slave_error;
+  assign access = apb_req.psel && apb_req.penable && ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward <= 1'b0;
+      error_q <= 1'b0;
+    end else if (decode_load) begin
+      forward <= setup_window && !setup_error;
+      error_q <= setup_error;
+    end
+  end
+
+  assign window_access = access && forward;
 
   // A pattern access waits out a run clear, which resets the injector under it.
   assign window_request = window_access && win_state == WIN_IDLE
@@ -577,77 +608,237 @@ module tev_regs #(
   end
 
   // APB RESPONSE
-  // Register reads take one wait state, in which the read multiplexer is registered.
-  // The window answer goes through the same data flops, so PRDATA leaves a flop.
+  // PRDATA, PREADY and PSLVERR leave flops. PREADY is high outside wait states. A
+  // register write is answered in its first access cycle from the decode cycle, a
+  // register read in the cycle after, in which the read multiplexer is registered,
+  // and a window access in the cycle after the unit answers.
+  logic  respond;  // PREADY
+  logic  respond_error;
+  logic  respond_next;
   logic  read_capture;
-  logic  read_done;
-  logic  answering;
-  logic  answer_error;
-  logic  transfer_ready;
+  logic  write_enable;  // the first access cycle of an accepted register write
+  logic  write_accept;
   data_t response_data;
 
-  assign read_capture = access && !write_q && !window_access && !read_done;
-  assign answering = win_state == WIN_ANSWER;
+  assign read_capture = access && !write_q && !forward && !respond;
+  assign write_accept = decode_load && apb_req.pwrite && !setup_window && !setup_error;
+
+  always_comb begin
+    if (decode_load) begin
+      respond_next = apb_req.pwrite && !(setup_window && !setup_error);
+    end else if (access && !respond) begin
+      respond_next = read_capture || window_capture;
+    end else begin
+      respond_next = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_done     <= 1'b0;
+      respond       <= 1'b0;
+      respond_error <= 1'b0;
+      write_enable  <= 1'b0;
       response_data <= '0;
-      answer_error  <= 1'b0;
     end else begin
-      read_done <= read_capture;
+      respond <= respond_next;
+      respond_error <= (decode_load && apb_req.pwrite && setup_error)
+                    || (read_capture && error_q) || (window_capture && answer.err);
+      write_enable <= write_accept;
       if (read_capture) begin
         response_data <= read_data;
       end else if (window_capture) begin
         response_data <= answer.rdata;
       end
-      if (window_capture) begin
-        answer_error <= answer.err;
-      end
     end
   end
 
-  assign transfer_ready = !read_capture && !(window_access && !answering);
-  assign apb_rsp.prdata = response_data;
-  assign apb_rsp.pready = ready && transfer_ready;
-  assign apb_rsp.pslverr = access && apb_rsp.pready && (slave_error || (answering && answer_error));
+  assign apb_rsp.prdata  = response_data;
+  assign apb_rsp.pready  = respond;
+  assign apb_rsp.pslverr = respond_error;
 
   // CONFIGURATION
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctl <= CtlReset;
-    end else if (write_enable) begin
-      case (target)
-        RegCtrl: begin
-          ctl.run_en <= write_data[CtrlRunEn];
-          ctl.force_busy <= write_data[CtrlForceBusy];
+  // Every register, and every link's LINK_CAP, BC_OFFSET and INJ_CTRL, is a group of
+  // flops loaded through its own clock gate, which replaces an enable multiplexer
+  // per bit. The enables come from flops. A group is a contiguous field range of
+  // tev_ctl_t, found from a mask of its fields.
+  localparam int unsigned NumScalarGroups = 11;
+  localparam int unsigned NumGroups = NumScalarGroups + 3 * NumLinks;
+  localparam int unsigned CtlBits = $bits(tev_ctl_t);
+
+  function automatic tev_ctl_t group_mask(int unsigned group);
+    tev_ctl_t mask;
+    mask = '0;
+    case (group)
+      0: begin
+        mask.run_en = '1;
+        mask.force_busy = '1;
+      end
+      1:  mask.link_en = '1;
+      2:  mask.orbit_len = '1;
+      3: begin
+        mask.l1_win_min = '1;
+        mask.l1_win_max = '1;
+      end
+      4:  mask.l1_timeout = '1;
+      5: begin
+        mask.l2_win_min = '1;
+        mask.l2_win_max = '1;
+      end
+      6:  mask.l2_timeout = '1;
+      7:  mask.link_timeout = '1;
+      8:  mask.reaction_time = '1;
+      9: begin
+        mask.slot_reserve = '1;
+        mask.page_reserve = '1;
+      end
+      10: mask.halt_mask = '1;
+      default: begin
+        if (group < NumScalarGroups + NumLinks) begin
+          mask.cap[group-NumScalarGroups] = '1;
+        end else if (group < NumScalarGroups + 2 * NumLinks) begin
+          mask.bc_offset[group-NumScalarGroups-NumLinks] = '1;
+        end else begin
+          mask.inj[group-NumScalarGroups-2*NumLinks] = '1;
         end
-        RegLinkEn: ctl.link_en[NumLinks-1:0] <= write_data[NumLinks-1:0];
-        RegOrbitLen: ctl.orbit_len <= bc_cnt_t'(write_data);
-        RegL1Window: begin
-          ctl.l1_win_min <= write_data[TimeWidth-1:0];
-          ctl.l1_win_max <= write_data[WindowMaxLsb+:TimeWidth];
-        end
-        RegL1Timeout: ctl.l1_timeout <= write_data[TimeWidth-1:0];
-        RegL2Window: begin
-          ctl.l2_win_min <= write_data[TimeWidth-1:0];
-          ctl.l2_win_max <= write_data[WindowMaxLsb+:TimeWidth];
-        end
-        RegL2Timeout: ctl.l2_timeout <= write_data[TimeWidth-1:0];
-        RegLinkTimeout: ctl.link_timeout <= write_data[TimeWidth-1:0];
-        RegReactionTime: ctl.reaction_time <= write_data[TimeWidth-1:0];
-        RegReserve: begin
-          ctl.slot_reserve <= write_data[0+:SlotWidth+1];
-          ctl.page_reserve <= write_data[ReservePageLsb+:PageCountWidth];
-        end
-        RegHaltMask: ctl.halt_mask <= write_data[NumViolCodes-1:0];
-        RegLinkCap: ctl.cap[link_index] <= sec_len_t'(write_data);
-        RegBcOffset: ctl.bc_offset[link_index] <= bc_cnt_t'(write_data);
-        RegInjCtrl: ctl.inj[link_index] <= write_data[$bits(inj_ctl_t)-1:0];
-        default: ;
-      endcase
+      end
+    endcase
+    return mask;
+  endfunction
+
+  function automatic int unsigned mask_lsb(tev_ctl_t mask);
+    for (int unsigned bit_index = 0; bit_index < CtlBits; bit_index++) begin
+      if (mask[bit_index]) begin
+        return bit_index;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned mask_width(tev_ctl_t mask);
+    int unsigned width;
+    width = 0;
+    for (int unsigned bit_index = 0; bit_index < CtlBits; bit_index++) begin
+      width += 32'(mask[bit_index]);
+    end
+    return width;
+  endfunction
+
+  function automatic reg_code_t group_code(int unsigned group);
+    reg_code_t codes[NumScalarGroups];
+    codes = '{
+        RegCtrl,
+        RegLinkEn,
+        RegOrbitLen,
+        RegL1Window,
+        RegL1Timeout,
+        RegL2Window,
+        RegL2Timeout,
+        RegLinkTimeout,
+        RegReactionTime,
+        RegReserve,
+        RegHaltMask
+    };
+    if (group < NumScalarGroups) begin
+      return codes[group];
+    end else if (group < NumScalarGroups + NumLinks) begin
+      return RegLinkCap;
+    end else if (group < NumScalarGroups + 2 * NumLinks) begin
+      return RegBcOffset;
+    end
+    return RegInjCtrl;
+  endfunction
+
+  // Every field as the write data sets it
+  tev_ctl_t ctl_written;
+
+  always_comb begin
+    ctl_written = '0;
+    ctl_written.run_en = write_data[CtrlRunEn];
+    ctl_written.force_busy = write_data[CtrlForceBusy];
+    ctl_written.link_en[NumLinks-1:0] = write_data[NumLinks-1:0];
+    ctl_written.orbit_len = bc_cnt_t'(write_data);
+    ctl_written.l1_win_min = write_data[TimeWidth-1:0];
+    ctl_written.l1_win_max = write_data[WindowMaxLsb+:TimeWidth];
+    ctl_written.l1_timeout = write_data[TimeWidth-1:0];
+    ctl_written.l2_win_min = write_data[TimeWidth-1:0];
+    ctl_written.l2_win_max = write_data[WindowMaxLsb+:TimeWidth];
+    ctl_written.l2_timeout = write_data[TimeWidth-1:0];
+    ctl_written.link_timeout = write_data[TimeWidth-1:0];
+    ctl_written.reaction_time = write_data[TimeWidth-1:0];
+    ctl_written.slot_reserve = write_data[0+:SlotWidth+1];
+    ctl_written.page_reserve = write_data[ReservePageLsb+:PageCountWidth];
+    ctl_written.halt_mask = write_data[NumViolCodes-1:0];
+    for (int unsigned link = 0; link < NumLinks; link++) begin
+      ctl_written.cap[link] = sec_len_t'(write_data);
+      ctl_written.bc_offset[link] = bc_cnt_t'(write_data);
+      ctl_written.inj[link] = write_data[$bits(inj_ctl_t)-1:0];
     end
   end
+
+  logic [CtlBits-1:0] ctl_bits;
+  logic [CtlBits-1:0] ctl_written_bits;
+  logic [CtlBits-1:0] ctl_reset_bits;
+
+  assign ctl_written_bits = ctl_written;
+  assign ctl_reset_bits   = CtlReset;
+
+  for (genvar group = 0; group < NumGroups; group++) begin : g_group
+    localparam tev_ctl_t Mask = group_mask(group);
+    localparam int unsigned Lsb = mask_lsb(Mask);
+    localparam int unsigned Width = mask_width(Mask);
+    localparam int unsigned Link = (group < NumScalarGroups) ? 0 :
+        (group - NumScalarGroups) % NumLinks;
+
+    if (Mask != tev_ctl_t'(((CtlBits + 1)'(1) << Width) - 1) << Lsb) begin : g_split
+      $error("tev_regs: register group %0d is not one field range", group);
+    end
+
+    logic load;
+
+    assign load = write_enable && target == group_code(
+        group
+    ) && (group < NumScalarGroups || link_index == link_id_t'(Link));
+
+`ifdef SYNTHESIS
+    logic gated_clk;
+
+    tev_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (load),
+        .gated_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctl_bits[Lsb+:Width] <= ctl_reset_bits[Lsb+:Width];
+      end else begin
+        ctl_bits[Lsb+:Width] <= ctl_written_bits[Lsb+:Width];
+      end
+    end
+`else
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ctl_bits[Lsb+:Width] <= ctl_reset_bits[Lsb+:Width];
+      end else if (load) begin
+        ctl_bits[Lsb+:Width] <= ctl_written_bits[Lsb+:Width];
+      end
+    end
+`endif
+  end
+
+  // Fields outside the groups (links past NumLinks) keep their reset values.
+  function automatic tev_ctl_t all_groups();
+    tev_ctl_t mask;
+    mask = '0;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      mask = mask | group_mask(group);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [CtlBits-1:0] Grouped = all_groups();
+
+  assign ctl = (ctl_bits & Grouped) | (ctl_reset_bits & ~Grouped);
 
   // COMMANDS
   // The counter clear is registered once more, because it fans out to every counter
@@ -686,19 +877,48 @@ module tev_regs #(
   assign snapshot_frozen = halted_previous;
   assign snapshot = snapshot_t'($bits(snapshot_t)'(snapshot_fsm));
 
+  logic snapshot_load;
+
+  assign snapshot_load = halt_capture || snapshot_request;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       halted_previous <= 1'b0;
       snapshot_valid  <= 1'b0;
-      snapshot_fsm    <= '0;
     end else begin
       halted_previous <= stat.halted;
-      if (halt_capture || snapshot_request) begin
+      if (snapshot_load) begin
         snapshot_valid <= 1'b1;
-        snapshot_fsm   <= fsm;
       end
     end
   end
+
+  // The 144 snapshot flops are loaded through a clock gate.
+`ifdef SYNTHESIS
+  logic snapshot_clk;
+
+  tev_clock_gate u_snapshot_gate (
+      .clk      (clk),
+      .enable   (snapshot_load),
+      .gated_clk(snapshot_clk)
+  );
+
+  always_ff @(posedge snapshot_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_fsm <= '0;
+    end else begin
+      snapshot_fsm <= fsm;
+    end
+  end
+`else
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_fsm <= '0;
+    end else if (snapshot_load) begin
+      snapshot_fsm <= fsm;
+    end
+  end
+`endif
 
   // INTERRUPT SOURCES
   logic      [NumLinks-1:0] link_error;
@@ -790,8 +1010,14 @@ module tev_regs #(
   assert property (access |-> $stable(request_fields))
   else $error("tev_regs: request changed between setup and access phase");
 
-  assert property (apb_rsp.pslverr |-> access)
-  else $error("tev_regs: PSLVERR outside an access phase");
+  assert property (apb_rsp.pslverr |-> access && apb_rsp.pready)
+  else $error("tev_regs: PSLVERR outside the last cycle of an access phase");
+
+  assert property (write_enable |-> access && apb_rsp.pready)
+  else $error("tev_regs: register write outside the last cycle of its access phase");
+
+  assert property (decode_load |=> rcv.busy == $past(recovery_busy_next))
+  else $error("tev_regs: RECOVERY_BUSY of the access phase mispredicted");
 
   assert property (irq == |(irq_status & irq_enable))
   else $error("tev_regs: irq differs from IRQ_STATUS & IRQ_ENABLE");

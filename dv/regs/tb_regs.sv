@@ -108,7 +108,7 @@ module tb_regs;
       RegL2Timeout: return '{ACCESS_LOCKED, 4000, 32'h0000_FFFF};
       RegLinkTimeout: return '{ACCESS_LOCKED, 2000, 32'h0000_FFFF};
       RegReactionTime: return '{ACCESS_RW, 40, 32'h0000_FFFF};
-      RegReserve: return '{ACCESS_RW, 32'h0060_0001, 32'h03FF_000F};
+      RegReserve: return '{ACCESS_RW, 32'h006C_0001, 32'h03FF_000F};
       RegHaltMask: return '{ACCESS_RW, 0, 32'h0000_FFFF};
       RegStatus: return '{ACCESS_RO, 0, 32'h0FFF_1FFF};
       RegSlots: return '{ACCESS_RO, 0, 32'h0000_000F};
@@ -233,13 +233,17 @@ module tb_regs;
   logic model_read_waited;  // the wait state of a register read has passed
   logic [31:0] model_read_value;  // register value in the first access cycle
   logic model_clear_pending;  // CMD.COUNTER_CLEAR acts in the next cycle
+  logic model_run_en_before;  // CTRL.RUN_EN in the previous cycle
+  logic decode_locked;  // lock of the open transfer, judged in its decode cycle
 
   function automatic logic [31:0] model_value(logic [15:0] addr);
     return model_reg[addr/4];
   endfunction
 
+  // A write is judged in the cycle that decodes it (its setup phase): locked if
+  // RUN_EN is set in that cycle or the one before, or RUN_IDLE is clear.
   function automatic logic model_locked();
-    return model_reg[RegCtrl/4][0] || !stat.run_idle;
+    return decode_locked;
   endfunction
 
   function automatic logic is_log_window(logic [15:0] addr);
@@ -422,6 +426,8 @@ module tb_regs;
     model_read_waited = 1'b0;
     model_read_value = '0;
     model_clear_pending = 1'b0;
+    model_run_en_before = 1'b0;
+    decode_locked = 1'b0;
   endtask
 
   function automatic logic counted_code(logic [3:0] code);
@@ -447,6 +453,9 @@ module tb_regs;
     next_cmd = '0;
     next_clear_pending = 1'b0;
     run_enabled = model_reg[RegCtrl/4][0];
+    if (u_apb.req.psel && (!u_apb.req.penable || !model_ready)) begin
+      decode_locked = run_enabled || model_run_en_before || !stat.run_idle;
+    end
 
     // A register read returns the value of its first access cycle, which is this one
     // when its wait state has not passed yet.
@@ -536,6 +545,7 @@ module tb_regs;
     model_ready = 1'b1;
     model_read_waited = next_read_waited;
     model_clear_pending = next_clear_pending;
+    model_run_en_before = run_enabled;
   endtask
 
   // reset_applied stays clear until the first reset edge, because the initial
@@ -783,10 +793,15 @@ module tb_regs;
   endtask
 
   // STIMULUS
+  logic     rcv_running;  // a recovery request runs
+  tev_cmd_t rcv_cmd_before;
+
   task automatic quiet_inputs();
     stat = '0;
     stat.run_idle = 1'b1;
     rcv = '0;
+    rcv_running = 1'b0;
+    rcv_cmd_before = '0;
     log_valid = 1'b0;
     log_entry = '0;
     log_overflow = 1'b0;
@@ -808,14 +823,22 @@ module tb_regs;
     log_entry = trig_log_t'({$urandom, $urandom});
     log_overflow = chance_permille(event_permille / 8);
     fsm = random_fsm();
-    if (chance_permille(100)) rcv.busy = !rcv.busy;
+    // RECOVERY_BUSY rises with a request that the register file forwards and falls
+    // in the cycle after a done pulse, as in the recovery controller.
+    rcv_running = (rcv_running && !(rcv.builder_reset_done || rcv.link_reset_done ||
+                                    rcv.run_clear_done)) || rcv_cmd_before.run_clear ||
+        rcv_cmd_before.builder_reset || rcv_cmd_before.link_reset != '0;
+    rcv.busy = rcv_running || cmd != '0;
+    rcv_cmd_before = cmd;
     // A run clear starts only after the write that requests it has completed.
     if (chance_permille(50) && (rcv.run_clear_active || !u_apb.req.psel)) begin
       rcv.run_clear_active = !rcv.run_clear_active;
     end
-    rcv.builder_reset_done = chance_permille(event_permille / 8);
-    rcv.link_reset_done = chance_permille(event_permille / 8);
-    rcv.run_clear_done = chance_permille(event_permille / 8);
+    rcv.builder_reset_done = rcv_running && chance_permille(event_permille / 4);
+    rcv.link_reset_done = rcv_running && !rcv.builder_reset_done &&
+        chance_permille(event_permille / 4);
+    rcv.run_clear_done = rcv_running && !rcv.builder_reset_done && !rcv.link_reset_done &&
+        chance_permille(event_permille / 4);
     rcv.counter_clear = chance_permille(5);
     for (int link = 0; link < NumLinks; link++) begin
       for (int kind = 0; kind < LinkEvents; kind++) begin
@@ -830,7 +853,11 @@ module tb_regs;
     events.evt_read = chance_permille(event_permille);
     events.evt_discarded = chance_permille(event_permille);
     if (chance_permille(50)) stat.fill_done = !stat.fill_done;
-    if (chance_permille(100)) stat.run_idle = !stat.run_idle;
+    // RUN_IDLE falls only with an L0 taken, one presented while RUN_EN was set in the
+    // cycle before.
+    if (chance_permille(100) && (!stat.run_idle || ctl.run_en || model_run_en_before)) begin
+      stat.run_idle = !stat.run_idle;
+    end
     if (chance_permille(20)) stat.halted = !stat.halted;
     if (chance_permille(100)) stat.busy = !stat.busy;
     if (chance_permille(100)) stat.busy_causes = 5'($urandom);
@@ -1116,20 +1143,37 @@ module tb_regs;
   endtask
 
   // 16-bit counters stop at 0xFFFF.
-  task automatic test_saturation();
+  // Per-word link events can come in every cycle, per-close events (kinds 0 to 5)
+  // once per event: one close every other cycle is a rate that the links can keep up.
+  function automatic logic per_close(int unsigned kind);
+    return kind < 6;
+  endfunction
+
+  task automatic drive_link_events(logic closes, int unsigned count);
+    int unsigned cycles;
+    cycles = closes ? 2 * count : count;
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int link = 0; link < NumLinks; link++) begin
+        for (int kind = 0; kind < LinkEvents; kind++) begin
+          link_ev[link][kind] = per_close(kind) == closes && (!closes || cycle % 2 == 0);
+        end
+      end
+    end
     @(negedge clk);
-    link_ev = '{default: '1};
-    repeat (SaturatingMax - 2) @(negedge clk);
     link_ev = '{default: '0};
+  endtask
+
+  task automatic test_saturation();
+    drive_link_events(1'b0, SaturatingMax - 2);
+    drive_link_events(1'b1, SaturatingMax - 2);
     for (int link = 0; link < NumLinks; link++) begin
       for (int kind = 0; kind < LinkEvents; kind++) begin
         read_expect(link_err_addr(link, kind), SaturatingMax - 2);
       end
     end
-    @(negedge clk);
-    link_ev = '{default: '1};
-    repeat (10) @(negedge clk);
-    link_ev = '{default: '0};
+    drive_link_events(1'b0, 10);
+    drive_link_events(1'b1, 10);
     for (int link = 0; link < NumLinks; link++) begin
       for (int kind = 0; kind < LinkEvents; kind++) begin
         read_expect(link_err_addr(link, kind), SaturatingMax);
@@ -1583,10 +1627,22 @@ module tb_regs;
     end
   endtask
 
+  int close_credit[NumLinks] = '{default: 16};  // half closes
+
   always @(negedge clk) begin
     if (test == "link_stress" && rst_n === 1'b1) begin
+      // Per-close events at their worst rate: eight closes back to back, then one
+      // every other cycle, which is what eight events in flight and one L0 and one
+      // L1A message per event allow.
       for (int link = 0; link < NumLinks; link++) begin
-        for (int kind = 0; kind < LinkEvents; kind++) link_ev[link][kind] = chance_permille(900);
+        logic close;
+        if (close_credit[link] < 16) close_credit[link]++;
+        close = close_credit[link] >= 2 && chance_permille(900);
+        if (close) close_credit[link] -= 2;
+        for (int kind = 0; kind < LinkEvents; kind++) begin
+          link_ev[link][kind] = per_close(kind) ? close && chance_permille(900) :
+              chance_permille(900);
+        end
       end
     end
   end
