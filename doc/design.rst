@@ -569,11 +569,32 @@ Control path
 ------------
 
 The trigger receiver keeps, for each slot, only what its checks and the links need:
-the event, bunch and orbit counters, the L0 time and the queue rank. The trigger
-record goes from the port register to the descriptor store in the cycle the L0 is
-taken, so the class mask has no copy in the control path and the MEC holds no
+the event, bunch and orbit counters, the L0 time and its place in the L0 order. The
+trigger record goes from the port register to the descriptor store in the cycle the
+L0 is taken, so the class mask has no copy in the control path and the MEC holds no
 record register. The descriptor store takes a record in every cycle once it is out
 of reset, and an L0 is refused in a cycle where it is not ready.
+
+Both pending queues keep L0 order, because a decision times out every older entry of
+its queue, so one order of the slots serves both. For every pair of slots one flop
+(28 in all) says which L0 came first, and an L0 makes its slot the youngest. The
+oldest matching entry and the older entries that a decision times out are read from
+this order directly, where per-slot queue ranks needed 128 rank compares and the rank
+updates.
+
+The slot record (event, bunch and orbit counters and L0 time, 84 bits) is loaded
+through one clock gate per slot in place of an enable multiplexer per bit. The gate
+enable must come early in the cycle, so it is made from the port register and the
+slot states alone: every legal L0 loads the lowest allocatable slot, whether or not
+pages and the descriptor store let it be taken. A refused L0 therefore overwrites
+the record of a slot that stays free, and the record of a free slot is never read. A
+slot whose timeout entry still waits is not allocatable, so the entry keeps its
+counters.
+
+``tev_busy`` computes the claim of a link with ``claim_of_cap`` of the package,
+ceil((cap + 4) / 128) pages, because a section with data also holds its close line.
+At the default cap this is 9 pages a link and 108 an event, which is the reset value
+of ``RESERVE.PAGE``.
 
 A decision is matched on the event counter of every slot. The counters and the age
 of the matched entry are then selected by the one-hot match and compared once, so
@@ -583,7 +604,9 @@ lowered by one in cycles with a bunch strobe.
 
 The areas below were measured with ``make synth TOP=<unit> SYNTH_HIERARCHICAL=1
 ABC_AREA=1``, each unit synthesized alone. They include the unit's arbiters and
-FIFOs and leave out its macros.
+FIFOs and leave out its macros. The rows of ``tev_trig_rx`` and ``tev_busy`` are the
+per-unit rows of ``make synth TOP=tev_ctrl``, before and after the slot-record gates,
+the pair order and the claim with its close line.
 
 .. list-table:: Area of the control and memory units
    :header-rows: 1
@@ -603,20 +626,20 @@ FIFOs and leave out its macros.
      - 858
      - 158,615
      - 858
-   * - ``tev_trig_rx``
-     - 136,601
-     - 792
+   * - ``tev_trig_rx`` with its slot-record gates
      - 108,873
      - 792
+     - 92,001
+     - 796
    * - ``tev_page_alloc``
      - 35,010
      - 266
      - 35,010
      - 266
    * - ``tev_busy``
-     - 29,248
-     - 121
      - 29,199
+     - 121
+     - 29,518
      - 121
    * - total
      - 532,189
@@ -636,30 +659,98 @@ the other links of the lane wait behind it although their banks are free.
 Register file and recovery
 --------------------------
 
-The 96 link counters and the 13 violation counters live in a 256 x 16 single-port
-macro. Every counter also has a 9-bit pending count of the increments not yet in the
-macro, and a sweep adds the pending count of one counter to its word in two cycles, a
-read and a write, visiting the counters in turn. Every link can report a stray word
-and a code-error word in every cycle, so the pending counts must cover one whole
-sweep. An APB read of ``LINK_ERR`` or ``VIOL_COUNT`` takes the macro port in its
-setup phase and the pending multiplexer in the next cycle, where the word and its
-pending count are added and registered. So these reads keep the timing of every
-other register. The sweep then reads its word again, and with back-to-back reads it
-advances one counter in three cycles, at most 330 cycles a sweep, which 9 bits
-cover.
+The 96 link counters, the 13 violation counters and the upper halves of the ten
+32-bit counters (``DT_*``, ``RUN_CYCLES``, ``L0_WHILE_BUSY``, ``EVENTS_*``) live in a
+256 x 16 single-port macro. The lower half of a 32-bit counter is a flop counter, and
+its carry is the pending increment of the upper half. Every word in the macro has a
+pending count of the increments not yet written to it. A sweep visits the 119 words in
+turn. It takes the pending count of one word into a flop, reads the word, and writes
+back the sum in the next cycle, saturated for a 16-bit counter and wrapped for an
+upper half. The take is decided by flops alone, so the APB decode, which reads the
+macro in the setup phase, reaches only the macro port and a few sweep flops and never
+the pending counts.
 
-A counter clear empties the pending counts and restarts the sweep at counter 0.
-Words at or past the sweep index have not been written since the clear and count as
-zero until the sweep rewrites them, so the clear acts in one cycle and the macro is
-never cleared. The same rule covers the undefined macro contents after reset. The
-sweep and the read share one pending multiplexer and one saturating adder, and the
-counter module carries plain counters in its assertions to check every read.
-Violation codes 0, 14 and 15 never occur, so they have no counter.
+An APB read of a counter has the port first. It delays the sweep read that it meets,
+and a sweep write that it meets is done again from a new read. With at most one APB
+read in three cycles every word is swept at least once in 3 x 119 + 3 = 360 cycles,
+which an assertion checks in every simulation. Each pending count is sized for the
+worst rate of its own event over those 360 cycles:
 
-The table compares the register file with its counters in flops and the address
-decoded in the access phase (before) with the present one.
+.. list-table:: Pending counts of ``tev_counters``
+   :header-rows: 1
 
-.. list-table:: Register file units, ``make synth`` with ``SYNTH_HIERARCHICAL=1 ABC_AREA=1``
+   * - counters
+     - number
+     - worst rate
+     - increments in 360 cycles
+     - bits
+   * - ``LINK_ERR`` stray words and code-error words
+     - 24
+     - one a cycle
+     - 360
+     - 9
+   * - ``VIOL_COUNT`` codes 1 to 13
+     - 13
+     - one a cycle (one log entry a cycle)
+     - 360
+     - 9
+   * - ``LINK_ERR`` sections, truncated, timeout, missing, no END, header bunch
+       mismatch
+     - 72
+     - one per event and link
+     - 188
+     - 8
+   * - upper halves of the 32-bit counters
+     - 10
+     - one carry in 65,536 cycles
+     - 1
+     - 1
+
+A link counts each per-close event at most once per event. At most eight events are
+in flight when a 360-cycle window opens, and every later event that a link closes in
+the window needs its L0 and its L1A message in it, at one message a cycle. So a link
+closes at most 8 + 180 = 188 events in the window, which holds for the
+back-to-back closes of a dead link too. An assertion checks every pending count for
+overflow. The unit test ``regs_link_stress`` drives the per-close events at this worst
+rate (eight back to back, then one every other cycle) while reading counters back to
+back.
+
+The violation code leaves the decision logic of the trigger receiver late in the
+cycle, so it is registered once before the pending counts, and a read adds a
+registered violation of its own counter. A read answer adds the macro word, the
+pending count, the amount being flushed while its word is swept and the registered
+violation. The three flop terms are summed while the macro is read, so one adder
+follows the macro output. The read answer and the sweep write share the pending
+multiplexer and that adder, because an APB read leaves no sweep write in the cycle
+of its answer. A read answer holds off the take of that cycle for the same reason.
+
+A counter clear empties the pending counts and restarts the sweep at word 0. Words at
+or past the sweep index have not been written since the clear and count as zero until
+the sweep rewrites them, so the clear acts in one cycle and the macro is never
+cleared. The same rule covers the undefined macro contents after reset. The counter
+module carries plain 16-bit and 32-bit counters in its assertions to check every
+read. Violation codes 0, 14 and 15 never occur, so they have no counter.
+
+``PRDATA``, ``PREADY`` and ``PSLVERR`` leave flops. A register write is answered in
+its first access cycle, so its refusal is decided in the decode cycle. Two inputs of
+that decision belong to the next cycle. ``STATUS.RECOVERY_BUSY`` of the next cycle is
+the present one unless a done pulse or a halt clear ends it, and nothing else can
+raise it then, because a request comes only from an APB write. An assertion compares
+the prediction with the access cycle. ``STATUS.RUN_IDLE`` of the next cycle cannot be
+predicted, so the lock is judged in the decode cycle with ``CTRL.RUN_EN`` of that cycle
+and the one before, which covers an L0 presented while the run was still enabled
+(specification, Register access). Answers from the log and pattern windows go through
+the same 32 read data flops as register reads.
+
+Every configuration register, each link's ``LINK_CAP``, ``BC_OFFSET`` and
+``INJ_CTRL``, and the 144 snapshot flops are loaded through a clock gate of their own
+(48 gates) in place of an enable multiplexer per bit. The gate enables come from the
+write decode flops, so they settle early in the cycle.
+
+The table compares the register file at the start of this work (before) with the
+present one, both from ``make synth TOP=tev_regs``.
+
+.. list-table:: Register file units, ``make synth TOP=tev_regs``
    :header-rows: 1
 
    * - unit
@@ -667,30 +758,21 @@ decoded in the access phase (before) with the present one.
      - area before (um2)
      - flops
      - area (um2)
-   * - ``tev_counters``
-     - 2,128
-     - 234,946
+   * - ``tev_counters`` without its macro
      - 1,382
-     - 149,746 and 28,178 of macro
-   * - ``tev_regs`` without the counters
-     - 978
-     - 116,968
+     - 150,100
+     - 1,175
+     - 130,975
+   * - ``tev_regs`` without the counters, with its clock gates
      - 979
-     - 90,375
-   * - ``tev_trig_log`` without its macro
-     - 437
-     - 40,628
-     - 437
-     - 40,494
-   * - total with the macro
-     - 3,543
-     - 392,542
-     - 2,798
-     - 308,793
-
-Answers from the log and pattern windows go through the same 32 read data flops as
-register reads, because the units answer from macro outputs late in the cycle and
-PRDATA leaves the block. The snapshot is 144 flops with an enable.
+     - 90,027
+     - 982
+     - 70,531
+   * - total without the macro
+     - 2,361
+     - 240,178
+     - 2,157
+     - 201,506
 
 The recovery controller passes the link reset, builder reset and halt clear pulses of
 the register file straight to the units, so a request acts in the cycle after its

@@ -1476,6 +1476,9 @@ A write accepted in A1 takes effect as follows.
 A read that follows a write back to back has its A1 two cycles after the A1 of the
 write, so it sees every effect above, counters cleared included.
 
+``PRDATA``, ``PREADY`` and ``PSLVERR`` are driven from flops. ``PSLVERR`` is low
+outside the last cycle of a transfer.
+
 A transfer whose setup phase falls before the first cycle after reset cannot be
 decoded there. Its first access cycle after reset then takes the place of S, with
 ``PREADY`` low, and the transfer goes on from the next cycle as in the table.
@@ -1497,7 +1500,12 @@ bits return zero.
 
 *Locked* registers can be written only while ``CTRL.RUN_EN`` is clear and
 ``STATUS.RUN_IDLE`` is set (every slot free and no claim outstanding), because the
-claims of events in flight were computed from them.
+claims of events in flight were computed from them. The lock of a write is judged in
+its setup phase S, like the rest of its ``PSLVERR``. The write is refused if
+``CTRL.RUN_EN`` is set in S or in S - 1, or if ``STATUS.RUN_IDLE`` is clear in S.
+``CTRL.RUN_EN`` of S - 1 counts because an L0 presented in that cycle is taken in S
+and clears ``STATUS.RUN_IDLE`` only in A1. A recovery request is refused by
+``STATUS.RECOVERY_BUSY`` as it is in A1 (see Recovery).
 
 .. list-table::
    :header-rows: 1
@@ -1576,7 +1584,7 @@ claims of events in flight were computed from them.
    * - 0x034
      - RESERVE
      - RW
-     - 0x0060_0001
+     - 0x006C_0001
      - [3:0] SLOT, [25:16] PAGE
    * - 0x038
      - HALT_MASK
