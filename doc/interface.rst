@@ -260,7 +260,10 @@ The first deadline cycle is the cycle after the one in which this age reaches
 ``LINK_TIMEOUT``, and the links see the deadline from then on. For example, with
 ``LINK_TIMEOUT`` at 100 and an L1A presented in cycle *p* with ``bc_strobe`` high,
 the age reaches 100 in cycle *p + 199* and the first deadline cycle is *p + 200*
-(*p + 201* if ``bc_strobe`` is low in *p*).
+(*p + 201* if ``bc_strobe`` is low in *p*). With ``LINK_TIMEOUT`` at 0 the age is 0
+in cycle *p* itself, so the first deadline cycle is *p + 1*, the cycle in which the
+L1A is acted on, whatever ``bc_strobe`` is. Every link in the mask of such an event
+then closes it with flag MISSING and no section, and its header is stray.
 
 From the first deadline cycle of its expected event, a link closes the section with
 what it has stored, with flag TIMEOUT (or MISSING if no header of that event came),
@@ -524,13 +527,15 @@ threshold is decided in its cycle. For a message presented in cycle *n*,
 Reserves and busy
 -----------------
 
-The claim of a link is ``ceil(LINK_CAP / 128)`` pages, and the claim of an event is
-the sum of the claims of the links in its mask. The block keeps the number of free
-slots and the number of *available* pages, which is the number of free pages less
-the part of the claims of the events in flight that has not yet been used. Every
-link holds two spare pages, and a section fills a spare first. A page is taken from
-its event's claim when the allocator grants the link a new spare to replace the one
-used, not when the section starts to fill it. Charging at first use instead would
+The claim of a link is ``ceil((LINK_CAP + 4) / 128)`` pages, the most that a section
+of the cap uses with its close line (see Event memory), and the claim of an event is
+the sum of the claims of the links in its mask. At the default cap of 1024 words a
+link claims 9 pages and an event of twelve links 108. The block keeps the number of
+free slots and the number of *available* pages, which is the number of free pages
+less the part of the claims of the events in flight that has not yet been used.
+Every link holds four spare pages, and a section fills a spare first. A page is
+taken from its event's claim when the allocator grants the link a new spare to
+replace the one used, not when the section starts to fill it. Charging at first use instead would
 count a page that is still owed to a link as available, and the reserve could go
 negative. When a section closes, its unused claim is returned. When an event ends at
 L1 (reject or timeout), its whole claim is returned.
@@ -603,9 +608,9 @@ these bounds.
    * - a page of an event that is read out
      - the cycle in which the event is complete (L2 accept acted on and every
        section closed), and the transfer of the fragment word 64 words before the
-       last word taken from that page, because the builder reads at most 64 words
-       ahead of the stream
-     - 32 cycles after the transfer of the last fragment word taken from that page
+       last payload word taken from that page, because the builder reads payload at
+       most 64 words ahead of the stream
+     - 32 cycles after the transfer of the last payload word taken from that page
    * - the slot of an event that is read out
      - the cycle in which the event is complete
      - 32 cycles after the transfer of the last word of its fragment
@@ -615,6 +620,12 @@ these bounds.
    * - the rest of the pages and the slot of a fragment cut by a builder reset
      - cycle A + 1 of the reset
      - cycle D of the reset
+
+The last payload word taken from a page is the fragment word that holds the last
+payload word stored in that page (see Event memory). The END and CRC words of a
+section are taken from no page. The builder reads the close lines of an event ahead
+of its payload, and it may read them while the fragment before it is still on the
+stream. These reads return no page and do not count in the 64 words.
 
 The builder takes the commands in queue order. It takes a discard no later than the
 latest of these: 48 cycles after its event is complete, the cycle in which it has
@@ -635,28 +646,37 @@ rises. With L0s at least one bunch apart, an L0 that is not an L0_BUSY violation
 one of at most ``REACTION_TIME + 1`` L0s after the one that raised ``busy``. A reserve
 of *k* slots (``RESERVE.SLOT = k``) and *k* event claims (``RESERVE.PAGE`` at least *k*
 times the claim of ``LINK_EN``) takes *k* such L0s, so it covers a reaction time of
-*k - 1* bunches. The default reserve of one slot and one claim covers
-``REACTION_TIME`` 0. With a longer reaction time and a smaller reserve, the L0s past
-the reserve are refused with L0_NO_RES, which is reported ahead of L0_BUSY.
+*k - 1* bunches. The default reserve of one slot and one claim (``RESERVE.PAGE``
+108, the claim of twelve links at the default cap) covers ``REACTION_TIME`` 0. With
+a longer reaction time and a smaller reserve, the L0s past the reserve are refused
+with L0_NO_RES, which is reported ahead of L0_BUSY.
 
 Event memory
 ------------
 
-Event memory has 512 pages of 256 bytes (128 words). A section fills pages from line
-0, four words per 64-bit line, and uses ``ceil(len / 128)`` pages. A section of
-length 0 uses no page. Page ``p``, line ``l`` is stored in bank ``(p + l) mod 8`` at
-row ``4p + l/8``, so consecutive lines go to consecutive banks.
+Event memory has 512 pages of 256 bytes (128 words, 32 lines of 64 bits). Page
+``p``, line ``l`` is stored in bank ``(p + l) mod 8`` at row ``4p + l/8``, so
+consecutive lines go to consecutive banks.
+
+A section with data keeps line 0 of its first page for its close line, and its
+payload fills the pages from line 1 on, four words per line. The close line holds
+the section CRC, the length and the flags, and it is written when the section
+closes, after its last payload line. A section of ``n`` payload words therefore uses
+``ceil((n + 4) / 128)`` pages: words 0 to 123 go to its first page and every further
+page holds 128 words, so a section that ends exactly at the end of a page uses no
+further page. A section of length 0 uses no page and has no close line.
 
 Every page is owned by exactly one of: the free list, the allocator's prefetch queue,
-a link's two spare pages, an open or stored section, or the builder. Pages return to
+a link's four spare pages, an open or stored section, or the builder. Pages return to
 the free list when the builder has read them or walked a discarded section.
 ``PAGES.FREE`` counts the pages in the free list and the prefetch queue.
 
 After reset the allocator writes all 512 pages into the free list and gives every
-link its two spare pages, whatever ``LINK_EN`` says. The spares are not counted as
-free, so ``PAGES.FREE`` reads 488 at idle once ``STATUS.FILL_DONE`` is set. A run
-clear is a reset of the core units, so the allocator drops its prefetch queue, the
-spares and every chain, and fills the free list again exactly as after ``rst_n``.
+link its four spare pages, whatever ``LINK_EN`` says. The spares are not counted as
+free, so at idle once ``STATUS.FILL_DONE`` is set ``PAGES`` reads 464 (512 less 48)
+as free and as available pages. A run clear is a reset of the core units, so the
+allocator drops its prefetch queue, the spares and every chain, and fills the free
+list again exactly as after ``rst_n``.
 
 The allocator grants at most one page a cycle. The *residue* of page ``p`` is
 ``p mod 8``, the bank of its line 0, and each residue has 64 pages. Grants rotate over
@@ -695,12 +715,19 @@ The trigger status bits are listed with the violations: bit 0 L1 outside its win
 bit 1 L2 outside its window, bit 2 event counter out of sequence, bit 3 L0 while busy.
 The length is the number of payload words stored.
 
-After the header come the sections of the links in the mask, in link order. A
-section of length ``n`` is ``ceil(n/2)`` payload words, word ``j`` being
-``{payload[2j+1], payload[2j]}`` with ``16'h0000`` as the upper half of the last word
-when ``n`` is odd, followed by one END word ``32'h2000_2000``. Then come the section
-CRCs of the links in the mask, one word each, in link order, as computed at the
-input.
+After the header come the sections of the links in the mask, in link order. The
+section of a link with length ``n`` is ``ceil(n/2) + 2`` words:
+
+#. ``ceil(n/2)`` payload words, word ``j`` being ``{payload[2j+1], payload[2j]}``,
+   with ``16'h0000`` as the upper half of the last word when ``n`` is odd;
+#. one END word ``32'h2000_2000``;
+#. the section CRC of that link as computed at the input (see Section CRC and
+   flags).
+
+A link in the mask with length 0 sends no payload word, so its END word and its CRC
+word follow at once. That CRC word is the CRC of an empty section, ``32'h2267_B934``.
+A fragment of an event with link mask ``M`` therefore has ``23 + sum(ceil(n/2) + 2)``
+words, the sum taken over the links in ``M``.
 
 .. list-table:: Trailer (3 words)
    :header-rows: 1
@@ -1576,7 +1603,7 @@ claims of events in flight were computed from them.
    * - 0x034
      - RESERVE
      - RW
-     - 0x0060_0001
+     - 0x006C_0001
      - [3:0] SLOT, [25:16] PAGE
    * - 0x038
      - HALT_MASK
@@ -1599,7 +1626,8 @@ claims of events in flight were computed from them.
      - PAGES
      - RO
      - 0
-     - [9:0] free pages, [31:16] available pages (two's complement)
+     - [9:0] free pages, [31:16] available pages (two's complement), both 464 at
+       idle after the fill
    * - 0x04C
      - IRQ_STATUS
      - W1C
