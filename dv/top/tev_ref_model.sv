@@ -124,6 +124,14 @@ module tev_ref_model
   bit lk_rejected[NumLinks];
   bit lk_in_reset[NumLinks];
 
+  // CLOSE SEQUENCES SEEN BY THE COVER POINTS
+  longint lk_ahead_close[NumLinks];  // cycle of a MISSING close by an ahead-by-one header
+  longint lk_deadline_close[NumLinks];  // cycle of the last close by a deadline
+  longint data_close_cycle;  // cycle of the last close of a section with data
+  int double_advances;  // closes within 8 cycles after an ahead-by-one header
+  int overdue_streaks;  // deadline closes back to back beside a close with data
+  int reserve_l0s;  // L0s taken from the page reserve inside the reaction time
+
   // COUNTERS
   int link_count[NumLinks][8];
   int word_count_now[NumLinks][2];  // stray and code-error words of this cycle
@@ -334,7 +342,7 @@ module tev_ref_model
     int unsigned total;
     total = 0;
     for (int link = 0; link < int'(NumLinks); link++) begin
-      if (mask[link]) total += pages_of(cap[link]);
+      if (mask[link]) total += claim_pages(cap[link]);
     end
     return total;
   endfunction
@@ -473,7 +481,10 @@ module tev_ref_model
       lk_end_seen[link] = 0;
       lk_rejected[link] = 0;
       lk_in_reset[link] = 0;
+      lk_ahead_close[link] = -1;
+      lk_deadline_close[link] = -100;
     end
+    data_close_cycle = -100;
     l1_pending.delete();
     l2_pending.delete();
     order.delete();
@@ -652,11 +663,16 @@ module tev_ref_model
     int unused;
     length = 0;
     crc = '1;
+    if (lk_ahead_close[link] >= 0) begin
+      if (cycle - lk_ahead_close[link] <= 8) double_advances++;
+      lk_ahead_close[link] = -1;
+    end
     if (lk_open[link] == id) begin
       length = lk_stored[link];
       crc = lk_crc[link];
     end
     crc = crc_half(crc_half(crc, EndWord), EndWord) ^ 32'hFFFF_FFFF;
+    if (length > 0) data_close_cycle = cycle;
     events[id].length[link] = 12'(length);
     events[id].flags[link] = flags;
     events[id].crc[link] = crc;
@@ -732,6 +748,7 @@ module tev_ref_model
             following, link
         )) begin
       close_section(link, expected, 8'(1 << FLAG_MISSING));
+      lk_ahead_close[link] = cycle;
       if (events[following].mask[link]) begin
         open_section(link, following, 0);
       end else begin
@@ -756,7 +773,8 @@ module tev_ref_model
       lk_end_seen[link] = 0;
       return;
     end
-    if (lk_stored[link] % PageWords == 0) begin
+    // payload starts at line 1 of the first page, behind the close line
+    if (lk_stored[link] == 0 || (lk_stored[link] + CloseLineWords) % PageWords == 0) begin
       events[id].used[link] += 1;
       events[id].pages_held++;
       events[id].claim_left--;
@@ -883,6 +901,8 @@ module tev_ref_model
       id = lk_queue[link][0];
       if (!deadline_passed(id)) break;
       previous_state = lk_state[link];
+      if (cycle - lk_deadline_close[link] <= 2 && cycle - data_close_cycle <= 4) overdue_streaks++;
+      lk_deadline_close[link] = cycle;
       if (lk_open[link] == id) close_section(link, id, lk_flags[link] | 8'(1 << FLAG_TIMEOUT));
       else close_section(link, id, 8'(1 << FLAG_MISSING));
       // a header already under way belongs to a later event and is kept
@@ -978,6 +998,8 @@ module tev_ref_model
       l0_refused++;
       return;
     end
+    if (held_busy && !status[TSTAT_L0_BUSY] && late_available < int'(claim + held_now.page_reserve))
+      reserve_l0s++;
     if (status[TSTAT_L0_BUSY]) violation(VIOL_L0_BUSY, message.evt);
     else if (status[TSTAT_EVT_SEQ]) violation(VIOL_EVT_SEQUENCE, message.evt);
 
@@ -1010,7 +1032,7 @@ module tev_ref_model
     };
     for (int link = 0; link < int'(NumLinks); link++) begin
       events[id].cap[link] = held_before.cap[link];
-      if (mask[link]) events[id].claim[link] = 5'(pages_of(held_before.cap[link]));
+      if (mask[link]) events[id].claim[link] = 5'(claim_pages(held_before.cap[link]));
     end
     claim_out += claim;
     in_flight++;
@@ -1159,9 +1181,7 @@ module tev_ref_model
             {(2 * pair + 1 < length) ? payload[key][2*pair+1] : 16'h0000, payload[key][2*pair]});
       end
       words.push_back(EndPairWord);
-    end
-    for (int link = 0; link < int'(NumLinks); link++) begin
-      if (event_record.mask[link]) words.push_back(event_record.crc[link]);
+      words.push_back(event_record.crc[link]);
     end
     words.push_back({8'h5A, 7'h0, 1'b0, 16'(words.size() + 3)});
     words.push_back('0);
@@ -1258,21 +1278,24 @@ module tev_ref_model
     if (index >= 0) windows[index].slot_nominal = 1;
   endtask
 
-  // Fragment words sent once each page of an event has been read, in stream order
+  // Fragment words sent once the last payload word of each page of an event has been
+  // sent, in stream order. Page k of a section ends after payload word
+  // FirstPageWords + k * PageWords, and the END and CRC words come from no page.
   function automatic int_queue_t page_ends(int id);
     int_queue_t ends;
     int offset;
     int length;
+    int last;
     offset = HeaderWords;
     for (int link = 0; link < int'(NumLinks); link++) begin
       if (!events[id].mask[link]) continue;
       length = events[id].length[link];
-      for (int page = 0; page < int'(pages_of(length)); page++) begin
-        ends.push_back(
-            offset + ((page * PageWords + PageWords < length ?
-                                  page * PageWords + PageWords : length) + 1) / 2);
+      for (int page = 0; page < int'(section_pages(length)); page++) begin
+        last = FirstPageWords + page * PageWords;
+        if (last > length) last = length;
+        ends.push_back(offset + (last + 1) / 2);
       end
-      offset += (length + 1) / 2 + 1;
+      offset += (length + 1) / 2 + 2;
     end
     return ends;
   endfunction
@@ -1837,7 +1860,7 @@ module tev_ref_model
     last_step_time = 0;
     bunch = 0;
     next_id = 0;
-    idle_free_pages = NumPages - 2 * NumLinks;
+    idle_free_pages = NumPages - LinkSparePages * NumLinks;
     debug = $test$plusargs("MODEL_DEBUG");
     exp_published = 0;
     events_aborted = 0;
@@ -1849,6 +1872,9 @@ module tev_ref_model
     busy_errors = 0;
     busy_reports = 0;
     recovery_hold = 0;
+    double_advances = 0;
+    overdue_streaks = 0;
+    reserve_l0s = 0;
     read_last_done = 0;
     read_cycle = -1;
     meas_on = 0;

@@ -74,7 +74,7 @@ package tev_tb_pkg;
   localparam int unsigned DefaultLinkTimeout = 2000;
   localparam int unsigned DefaultReaction = 40;
   localparam int unsigned DefaultSlotReserve = 1;
-  localparam int unsigned DefaultPageReserve = 96;
+  localparam int unsigned DefaultPageReserve = 108;  // one claim at the default cap
 
   // TIMING OF THE SPECIFICATION
   localparam int unsigned FillCycles = 514;  // first cycle out of reset to FILL_DONE
@@ -84,6 +84,9 @@ package tev_tb_pkg;
   localparam int unsigned HeaderWords = 20;
   localparam int unsigned TrailerWords = 3;
   localparam int unsigned PageWords = 128;  // 16-bit words per page
+  localparam int unsigned CloseLineWords = 4;  // line 0 of the first page of a section
+  localparam int unsigned FirstPageWords = PageWords - CloseLineWords;
+  localparam int unsigned LinkSparePages = 4;
   localparam logic [31:0] EndPairWord = 32'h2000_2000;
 
   // CRC-32 (IEEE 802.3, reflected)
@@ -107,9 +110,17 @@ package tev_tb_pkg;
     return crc_half(crc_half(crc, word[15:0]), word[31:16]);
   endfunction
 
-  function automatic int unsigned pages_of(int unsigned words);
-    return (words + PageWords - 1) / PageWords;
+  // Pages of a section of the given payload words, with its close line
+  function automatic int unsigned section_pages(int unsigned words);
+    if (words == 0) return 0;
+    return (words + CloseLineWords + PageWords - 1) / PageWords;
   endfunction
+
+  function automatic int unsigned claim_pages(int unsigned cap);
+    return (cap + CloseLineWords + PageWords - 1) / PageWords;
+  endfunction
+
+  localparam int unsigned DefaultClaim = MaxLinks * ((DefaultCap + CloseLineWords + PageWords - 1) / PageWords);
 
   function automatic int unsigned fragment_words(int unsigned lengths[12], link_mask_t mask);
     int unsigned total;
