@@ -972,6 +972,7 @@ module tb_top;
   `include "tb_top_probe_tests.svh"
   `include "tb_top_limit_tests.svh"
   `include "tb_top_count_tests.svh"
+  `include "tb_top_close_tests.svh"
 
   // MAIN
   initial begin

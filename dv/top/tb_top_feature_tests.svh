@@ -449,7 +449,7 @@ task automatic test_run_clear_during_builder_reset();
   run_clear_finish();
   check_after_run_clear();
   check_idle();
-  set_reserve(1, 96);
+  set_reserve(1, DefaultClaim);
   short_run(6);
   drain();
   check_counters();
@@ -542,7 +542,7 @@ task automatic test_builder_reset_daq_stuck();
   pages = 0;
   for (int link = 0; link < int'(NumLinks); link++) begin
     if (u_model.events[u_model.read_id].mask[link])
-      pages += pages_of(u_model.events[u_model.read_id].length[link]);
+      pages += section_pages(u_model.events[u_model.read_id].length[link]);
   end
   request_write(RegCmd, 32'h1 << CmdBuilderReset, 0, "BUILDER_RESET");
   busy_episode("builder reset with rdo_ready low", 8, 10000, length);
@@ -1368,20 +1368,20 @@ task automatic test_busy_registers();
   apb_write(RegLinkEn, 32'h00F);
   repeat (20) @(posedge clk);
   apb_write(RegLinkEn, 32'hFFF);
-  set_reserve(1, 96);
+  set_reserve(1, DefaultClaim);
   repeat (20) @(posedge clk);
 
   // a slot reserve of seven with one event in flight
   fields.push_back(new_l0());
   trig_at(now() + 2, TRIG_L0, fields[0]);
   repeat (20) @(posedge clk);
-  set_reserve(7, 96);
+  set_reserve(7, DefaultClaim);
   repeat (20) @(posedge clk);
-  set_reserve(6, 96);
+  set_reserve(6, DefaultClaim);
   repeat (20) @(posedge clk);
   trig_at(now() + 2, TRIG_L1R, fields[0]);
   repeat (20) @(posedge clk);
-  set_reserve(1, 96);
+  set_reserve(1, DefaultClaim);
 
   // halt and halt clear
   apb_write(RegHaltMask, 32'h1 << VIOL_ORPHAN);

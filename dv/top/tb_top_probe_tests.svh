@@ -368,14 +368,17 @@ task automatic test_probe_halt_clear_edge();
 endtask
 
 // THE AVAILABLE PAGES REACH THE RESERVE AS AN L0 ARRIVES
-// Five L0s leave 8 pages against a claim of 96 and a threshold of 104 (RESERVE.PAGE
-// 8). The claim of an event rejected at L1 in cycle m is back after m + 2, so an L0
+// Four L0s leave 32 pages against a claim of 108 and a threshold of 140 (RESERVE.PAGE
+// 32). The claim of an event rejected at L1 in cycle m is back after m + 2, so an L0
 // in m + 1 is refused and one in m + 2 is taken. Without an L0 in m + 2, busy is low
 // in m + 4 alone and the L0 in m + 3 is taken and raises it again. A slot of an event
 // rejected at L1 in cycle s is free after s + 1, so with every slot taken an L0 in
 // s + 1 is taken.
+localparam int unsigned ProbeHeld = 4;
+localparam int unsigned ProbeLeft = NumPages - LinkSparePages * NumLinks - ProbeHeld * DefaultClaim;
+
 task automatic test_probe_reserve_return();
-  l0_fields_t held[5];
+  l0_fields_t held[ProbeHeld];
   l0_fields_t refused;
   l0_fields_t taken[2];
   l0_fields_t slots[9];
@@ -388,21 +391,19 @@ task automatic test_probe_reserve_return();
   int compared;
   boot();
   apb_write(RegReactionTime, 4000);
-  set_reserve(0, 8);
+  set_reserve(0, ProbeLeft);
   start_run();
   start = now() + 2;
-  for (int index = 0; index < 5; index++) begin
+  for (int index = 0; index < int'(ProbeHeld); index++) begin
     held[index] = new_l0();
     trig_at(start + 2 * index, TRIG_L0, held[index]);
   end
   repeat (40) @(posedge clk);
   read_pages(free, available);
-  check(available == u_model.idle_free_pages - 5 * 96, $sformatf(
-        "available pages %0d with five events waiting for L1, expected %0d",
-        available,
-        u_model.idle_free_pages - 5 * 96
+  check(available == ProbeLeft, $sformatf(
+        "available pages %0d with four events waiting for L1, expected %0d", available, ProbeLeft
         ));
-  check(busy, "stimulus: busy low with 8 available pages against a threshold of 104");
+  check(busy, "stimulus: busy low with 32 available pages against a threshold of 140");
 
   // L1R in m, L0s in m + 1 and m + 2
   probe_align(offset);
@@ -431,15 +432,13 @@ task automatic test_probe_reserve_return();
   probe_expect_message(TRIG_L0, taken[1].evt, m + 3);
   expect_model_viol(VIOL_L0_NO_RES, 1);
   read_pages(free, available);
-  check(available == u_model.idle_free_pages - 5 * 96, $sformatf(
-        "available pages %0d after the two rounds, expected %0d",
-        available,
-        u_model.idle_free_pages - 5 * 96
-        ));
+  check(available == ProbeLeft, $sformatf(
+        "available pages %0d after the two rounds, expected %0d", available, ProbeLeft));
 
   // the two taken events are read out, the others end at L1
   start = now() + 2;
-  for (int index = 2; index < 5; index++) trig_at(start + 2 * index, TRIG_L1R, held[index]);
+  for (int index = 2; index < int'(ProbeHeld); index++)
+    trig_at(start + 2 * index, TRIG_L1R, held[index]);
   plan_all(40, 0);
   for (int index = 0; index < 2; index++) begin
     trig_at(start + 20 + 2 * index, TRIG_L1A, taken[index]);

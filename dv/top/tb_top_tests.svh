@@ -181,11 +181,71 @@ task automatic test_model_check();
   repeat (11) expected.push_back(32'h0);
   expected = {expected, 32'h2000_2000, 32'h2267_B934, 32'h5A00_0019, 32'h0, 32'h771F_0E56};
   compare_words(1, expected);
+
+  // two links, each CRC word right after its END word; link 1 empty with a bunch
+  // mismatch
+  apb_write(RegLinkEn, 32'h003);
+  repeat (4) @(posedge clk);
+  fields = '{
+      evt: 24'h2,
+      bc: 12'h200,
+      orbit: 32'h46,
+      classes: {4'h1, 32'hA, 32'hB, 32'hC},
+      cluster: 4'd1
+  };
+  next_evt = 24'h3;
+  start = now() + 2;
+  trig_at(start, TRIG_L0, fields);
+  trig_at(start + 100, TRIG_L1A, fields);
+  trig_at(start + 1000, TRIG_L2A, fields);
+  words = {
+    control(16'h1000),
+    data_word(16'h0002),
+    data_word(16'h0200),
+    data_word(16'h1111),
+    data_word(16'h2222),
+    data_word(16'h3333),
+    control(EndWord),
+    control(EndWord)
+  };
+  link_add(0, start + 200, words);
+  words = {
+    control(16'h1000), data_word(16'h0002), data_word(16'h0201), control(EndWord), control(EndWord)
+  };
+  link_add(1, start + 200, words);
+  wait_until_published(3);
+  expected = {
+    32'hA510_1401,
+    32'h0000_0002,
+    32'h0003_0200,
+    32'h0000_0046,
+    32'hC,
+    32'hB,
+    32'hA,
+    32'h1,
+    32'h0000_0003,
+    32'h1000_0000
+  };
+  repeat (10) expected.push_back(32'h0);
+  expected = {
+    expected,
+    32'h2222_1111,
+    32'h0000_3333,
+    32'h2000_2000,
+    32'h1460_4871,
+    32'h2000_2000,
+    32'h2267_B934,
+    32'h5A00_001D,
+    32'h0,
+    32'h4A63_181A
+  };
+  compare_words(2, expected);
   expect_model_link(0, LINK_EV_HDR_BC, 1);
-  expect_model_link(0, LINK_EV_SECTION, 2);
+  expect_model_link(1, LINK_EV_HDR_BC, 1);
+  expect_model_link(0, LINK_EV_SECTION, 3);
   expect_model_viol(VIOL_EVT_SEQUENCE, 0);
   drain();
-  check(u_scoreboard.compared == 2, "model check: two fragments expected");
+  check(u_scoreboard.compared == 3, "model check: three fragments expected");
   check_counters();
 endtask
 
@@ -306,14 +366,14 @@ task automatic test_corner_reserve_exact();
   int event_count;
   logic [31:0] status;
   boot();
-  set_reserve(0, 96);
+  set_reserve(0, DefaultClaim);
   apb_write(RegLinkTimeout, 8000);
   start_run();
   u_sink.set_pause(1);
 
-  // sections of whole pages leave exactly the claim (96) plus the reserve (96)
-  hold = u_model.idle_free_pages - 192;
-  event_count = (hold + 95) / 96;
+  // sections that end at a page end leave exactly the claim plus the reserve
+  hold = u_model.idle_free_pages - 2 * DefaultClaim;
+  event_count = (hold + DefaultClaim - 1) / DefaultClaim;
   start = now() + 2;
   for (int event_index = 0; event_index < event_count; event_index++) begin
     fields = new_l0();
@@ -321,16 +381,17 @@ task automatic test_corner_reserve_exact();
     for (int link = 0; link < int'(NumLinks); link++) begin
       pages = hold > 8 ? 8 : hold;
       hold -= pages;
-      plan_length[link] = 128 * pages;
+      plan_length[link] = pages > 0 ? PageWords * pages - CloseLineWords : 0;
     end
     send_event(fields, start + 4 * event_index, 100, TRIG_L1A, 2400, TRIG_L2A, 100);
   end
   wait_events_complete();
   repeat (100) @(posedge clk);
   read_pages(free, available);
-  check(available == 192, $sformatf(
-        "available pages %0d before the edge L0, expected 192", available));
-  check(free == 192, $sformatf("free pages %0d before the edge L0, expected 192", free));
+  check(available == 2 * DefaultClaim, $sformatf(
+        "available pages %0d before the edge L0, expected %0d", available, 2 * DefaultClaim));
+  check(free == 2 * DefaultClaim, $sformatf(
+        "free pages %0d before the edge L0, expected %0d", free, 2 * DefaultClaim));
   check(!busy, "busy high with available pages equal to claim plus reserve");
 
   // L0 at the edge, one inside the reserve, one beyond it
@@ -437,15 +498,16 @@ task automatic test_corner_daq_pause();
 endtask
 
 // R1: drain free pages to zero and refill, exact reserve
-// Links 0 to 10 claim 16 pages each and link 11 the remainder, so that whole events
-// claim and fill exactly the free pages of the idle block.
+// Links 0 to 10 claim 17 pages each (the cap of 2048 words with the close line) and
+// link 11 the remainder, so that whole events claim and fill exactly the free pages
+// of the idle block.
 link_mask_t r1_masks[$];
 
 task automatic r1_plan();
   int whole;
   int remainder;
-  whole = u_model.idle_free_pages / 16;
-  remainder = u_model.idle_free_pages % 16;
+  whole = u_model.idle_free_pages / claim_pages(2048);
+  remainder = u_model.idle_free_pages % claim_pages(2048);
   r1_masks = {};
   while (whole >= 11) begin
     r1_masks.push_back(12'h7FF);
@@ -454,7 +516,7 @@ task automatic r1_plan();
   if (whole > 0) r1_masks.push_back(link_mask_t'((1 << whole) - 1));
   if (remainder > 0) r1_masks.push_back(12'h800);
   for (int link = 0; link < 11; link++) set_cap(link, 2048);
-  set_cap(11, remainder > 0 ? 128 * remainder : 2048);
+  set_cap(11, remainder > 0 ? PageWords * remainder - CloseLineWords : 2048);
 endtask
 
 task automatic r1_round();
@@ -514,7 +576,7 @@ task automatic test_r1_page_drain();
 
   // busy exactly at the reserve: available pages equal claim plus reserve, then one more
   claim = 0;
-  for (int link = 0; link < int'(NumLinks); link++) claim += pages_of(tb_cap[link]);
+  for (int link = 0; link < int'(NumLinks); link++) claim += claim_pages(tb_cap[link]);
   set_reserve(0, u_model.idle_free_pages - claim);
   repeat (10) @(posedge clk);
   check(!busy, "busy high with available pages equal to claim plus reserve");
@@ -552,7 +614,7 @@ endtask
 task automatic test_r2_one_line();
   boot();
   set_all_caps(128);
-  set_reserve(0, 96);
+  set_reserve(0, DefaultClaim);
   start_run();
   r2_round(-1, 1, 4);
   r2_round(3, 1, 4);
@@ -630,7 +692,8 @@ task automatic test_r6_dead_link();
   check_counters();
 endtask
 
-// R7: section sizes 128k+1 to 128k+4 back to back on all twelve links
+// R7: sections that end one to four words past a page crossing (124 + 128k + 1 to
+// 124 + 128k + 4 words) back to back on all twelve links
 task automatic test_r7_page_cross();
   l0_fields_t fields;
   longint start;
@@ -653,7 +716,7 @@ task automatic test_r7_page_cross();
       fields = new_l0();
       plan_all(0, 0);
       for (int link = 0; link < int'(NumLinks); link++)
-      plan_length[link] = 128 * (2 * pair + half + 1) + 1 + link % 4;
+      plan_length[link] = FirstPageWords + PageWords * (2 * pair + half) + 1 + link % 4;
       send_event(fields, start + 4 * half, 100, TRIG_L1A, 3000, TRIG_L2A, 100 - 4 * half);
     end
     repeat (20) @(posedge clk);
@@ -1021,7 +1084,7 @@ task automatic test_regs();
   expect_read(RegL2Timeout, 4000, "L2_TIMEOUT");
   expect_read(RegLinkTimeout, 2000, "LINK_TIMEOUT");
   expect_read(RegReactionTime, 40, "REACTION_TIME");
-  expect_read(RegReserve, 32'h0060_0001, "RESERVE");
+  expect_read(RegReserve, 32'h006C_0001, "RESERVE");
   expect_read(RegHaltMask, 32'h0, "HALT_MASK");
   expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS");
   expect_read(RegIrqEnable, 32'h0, "IRQ_ENABLE");
@@ -1061,7 +1124,7 @@ task automatic test_regs();
   u_apb.write(RegBcOffset + 8, 0, 0);
   u_apb.write(RegReserve, 32'h0010_0002, 0);
   expect_read(RegReserve, 32'h0010_0002, "RESERVE");
-  u_apb.write(RegReserve, 32'h0060_0001, 0);
+  u_apb.write(RegReserve, 32'h006C_0001, 0);
   u_apb.write(RegHaltMask, 32'h0000_FFFF, 0);
   expect_read(RegHaltMask, 32'h0000_FFFF, "HALT_MASK");
   u_apb.write(RegHaltMask, 32'h0, 0);
@@ -1177,7 +1240,8 @@ task automatic test_target_dead_time();
   mean_readout = real'(u_model.stat_words) / real'(u_model.stat_events);
   mean_pages = real'(u_model.stat_pages) / real'(u_model.stat_events);
   buffers_one = NumSlots - DefaultSlotReserve;
-  buffers_two = 1 + int'($floor(real'(NumPages - DefaultPageReserve - 96) / mean_pages));
+  buffers_two =
+      1 + int'($floor(real'(u_model.idle_free_pages - DefaultPageReserve - DefaultClaim) / mean_pages));
   if (buffers_two > buffers_one) buffers_two = buffers_one;
   stage_one = dead_time_rnd_const(rate * mean_acquisition, buffers_one);
   stage_two = dead_time_rnd_const(rate * mean_readout, buffers_two);
@@ -1380,7 +1444,7 @@ task automatic test_r12_reaction();
   boot();
   apb_write(RegLinkEn, 32'h001);
   apb_write(RegReactionTime, R12Reaction);
-  set_reserve(2, 96);
+  set_reserve(2, DefaultClaim);
   start_run();
   // busy age R at 2R cycles after the rise, R+1 one cycle later
   r12_edge_round(2 * R12Reaction, 0);
@@ -1402,7 +1466,7 @@ endtask
 task automatic test_r10_empty_sections();
   boot();
   set_all_caps(128);
-  set_reserve(0, 96);
+  set_reserve(0, DefaultClaim);
   start_run();
   r2_round(-1, 0, 0);
   r2_round(5, 0, 0);
@@ -1692,5 +1756,6 @@ function automatic bit known_test(string name);
                       "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
                       "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
                       "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
-      cov_test(name) || probe_test(name) || limit_test(name) || count_test(name);
+      cov_test(name) || probe_test(name) || limit_test(name) || count_test(name) ||
+      close_test(name);
 endfunction

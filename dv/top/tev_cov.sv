@@ -94,7 +94,7 @@ module tev_cov
   endgroup
 
   covergroup cg_chain with function sample (int unsigned pages);
-    cp_pages: coverpoint pages {bins pages[] = {[1 : 16]};}
+    cp_pages: coverpoint pages {bins pages[] = {[1 : 17]};}
   endgroup
 
   covergroup cg_truncation with function sample (int unsigned cap);
@@ -177,6 +177,20 @@ module tev_cov
     }
   endgroup
 
+  covergroup cg_close_line with function sample (int unsigned what);
+    cp_what: coverpoint what {
+      bins one_word_twelve_end = {0};
+      bins one_word_twelve_no_end = {1};
+      bins ends_at_page_end = {2};
+      bins one_word_past_page = {3};
+      bins link_timeout_zero = {4};
+      bins double_advance = {5};
+      bins overdue_beside_data = {6};
+      bins page_cause_falls_long_readout = {7};
+      bins l0_from_page_reserve = {8};
+    }
+  endgroup
+
   cg_violation u_violation = new;
   cg_link_event u_link_event = new;
   cg_busy_cause u_busy_cause = new;
@@ -191,6 +205,7 @@ module tev_cov
   cg_inject u_inject = new;
   cg_log u_log = new;
   cg_closes u_closes = new;
+  cg_close_line u_close_line = new;
 
   // MODEL STATE, SAMPLED ON THE FALLING EDGE AFTER THE MODEL STEP
   longint edges;  // falling edges since time zero, stable at a rising edge
@@ -210,6 +225,22 @@ module tev_cov
   bit model_idle;
   bit model_traffic;
   int last_request;  // kind of the last accepted recovery request
+  int seen_double_advances;
+  int seen_overdue_streaks;
+  int seen_reserve_l0s;
+  bit page_cause_before;
+
+  // A readout in progress with a section near the default cap
+  function automatic bit long_readout();
+    int id;
+    if (!tb_top.u_model.read_active) return 0;
+    id = tb_top.u_model.read_id;
+    if (!tb_top.u_model.events.exists(id)) return 0;
+    for (int link = 0; link < int'(NumLinks); link++)
+    if (tb_top.u_model.events[id].mask[link] && tb_top.u_model.events[id].length[link] >= 1000)
+      return 1;
+    return 0;
+  endfunction
 
   task automatic sample_closes();
     int closes;
@@ -219,7 +250,11 @@ module tev_cov
     link_mask_t fresh;
     int length;
     int id_list[$];
+    int one_word;
+    int one_word_no_end;
     closes = 0;
+    one_word = 0;
+    one_word_no_end = 0;
     with_data = 0;
     empty = 0;
     events_closing = 0;
@@ -241,10 +276,22 @@ module tev_cov
         if (tb_top.u_model.events[id].flags[link][FLAG_TRUNCATED])
           u_truncation.sample(int'(tb_top.u_model.events[id].cap[link]));
         if (tb_top.u_model.events[id].flags[link][FLAG_TIMEOUT]) u_corner.sample(1);
-        if (length > 0) u_chain.sample(pages_of(length));
+        if (length > 0) u_chain.sample(section_pages(length));
+        if (length == 1) begin
+          one_word++;
+          if (tb_top.u_model.events[id].flags[link][FLAG_NO_END]) one_word_no_end++;
+        end
+        if (length >= int'(FirstPageWords) && (length - FirstPageWords) % PageWords == 0)
+          u_close_line.sample(2);
+        if (length > int'(FirstPageWords) && (length - FirstPageWords) % PageWords == 1)
+          u_close_line.sample(3);
+        if (tb_top.u_model.link_timeout == 0 && tb_top.u_model.events[id].flags[link][FLAG_MISSING])
+          u_close_line.sample(4);
       end
     end
     if (closes >= 12) u_closes.sample(0);
+    if (one_word >= 12 && one_word_no_end == 0) u_close_line.sample(0);
+    if (one_word_no_end >= 12) u_close_line.sample(1);
     if (with_data > 0 && empty > 0) u_closes.sample(1);
 
     // events closed by every link in one cycle, one after the other
@@ -306,6 +353,17 @@ module tev_cov
           u_corner.sample(0);
       end
       sample_closes();
+
+      // close sequences and the page reserve
+      if (tb_top.u_model.double_advances > seen_double_advances) u_close_line.sample(5);
+      if (tb_top.u_model.overdue_streaks > seen_overdue_streaks) u_close_line.sample(6);
+      if (tb_top.u_model.reserve_l0s > seen_reserve_l0s) u_close_line.sample(8);
+      seen_double_advances = tb_top.u_model.double_advances;
+      seen_overdue_streaks = tb_top.u_model.overdue_streaks;
+      seen_reserve_l0s = tb_top.u_model.reserve_l0s;
+      if (page_cause_before && !tb_top.u_model.model_causes[BUSY_PAGE] && long_readout())
+        u_close_line.sample(7);
+      page_cause_before = tb_top.u_model.model_causes[BUSY_PAGE];
 
       // busy causes at the port
       if (busy) begin
@@ -482,6 +540,10 @@ module tev_cov
     seen_aborted = 0;
     seen_l0_taken = 0;
     closing_streak = 0;
+    seen_double_advances = 0;
+    seen_overdue_streaks = 0;
+    seen_reserve_l0s = 0;
+    page_cause_before = 0;
     previous_available = -1;
     previous_threshold = -2;
     pause_start = 0;
