@@ -287,3 +287,85 @@ guard against the proposed change rather than catch a fault of the present desig
        fullest line FIFO first across lanes, and with the wait bound shown again.
      - No lanes are built. If they are, the overflow assertions in
        ``top_residue_worst``
+
+Review of the close line
+------------------------
+
+After the third synthesis the plan moved the CRC, length and flags of each section
+with data out of the links' close queues into a close line at line 0 of the
+section's first page, and set the layout to proceed unit by unit with register
+stages on the long paths. One reviewer read these changes against the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R18
+     - Twelve links in phase send eight sections of one payload word each (cap of 124
+       words, so every event is admitted). Every section needs a fresh page and
+       writes a close line, so the links ask for two pages a cycle against one grant,
+       and the last link of the grant rotation holds the data and close lines of
+       three sections, six lines against five places. Closed by the next HEADER
+       instead of the END pair, it holds eight.
+     - data loss, or a hang if a close line is lost
+     - Four spare pages per link, with the line FIFO bound derived again with page
+       grants and bank waits, and the overflow assertion restated for lines that no
+       longer arrive one every four cycles.
+     - ``top_r18_one_word_end``, ``top_r18_one_word_no_end`` (three rounds each, one
+       with a discard, line FIFO overflow assertions of the design on); the unit
+       test of the link store for both bursts
+   * - R19
+     - The claim formula kept its old form in the reserves, the specification and the
+       ``RESERVE`` default (96). At the default cap a section of 1024 words uses 9
+       pages, so five admitted events need 540 of 512 pages. With the new claim and
+       the old default, an L0 inside the reaction time needs 108 pages against 102 and
+       is refused.
+     - lost event, negative reserve
+     - The claim is ``ceil((LINK_CAP + 4) / 128)`` pages everywhere, and
+       ``RESERVE.PAGE`` resets to 108, one claim at the default configuration.
+     - ``top_r19_reserve_edge`` (available pages from 204 to 227, three L0s ten
+       bunches apart, decisions and reports computed by hand);
+       ``top_target_dead_time`` against the model; ``top_corner_reserve_exact``;
+       ``top_probe_reserve_return``; ``top_regs`` (reset value)
+   * - R20
+     - Removing the close queues saves 0.256 mm2, but the record grows by the first
+       page and the stages of the layout add about 0.14 mm2, so the block lands near
+       42.7 % of the macro area.
+     - target missed
+     - The growth is counted and the rest of the saving named: pending counts sized
+       by the rate of their own event, the expected event broadcast into the links,
+       the trigger receiver, the register file and the write crossbar.
+     - ``make synth`` on the final RTL with every register stage in, and the
+       per-unit table of the design notes
+   * - R21
+     - The first page of a 1024-word section is read out around fragment word 82,
+       but its CRC word, taken from line 0, follows near word 533. The page-return
+       bound of the specification did not allow the return before word 469, so the
+       model's busy window and the design disagree near the page threshold. The
+       builder also read the close lines of the next event further ahead than the
+       read-ahead rule allowed.
+     - false test failures
+     - A page's last word in the fragment is its last payload word, the CRC word is
+       sent from a builder register, and the read-ahead rule counts payload reads
+       only. The specification says so under Return timing.
+     - ``top_r21_long_sections`` (sections of 1010 to 1024 words on every link with
+       the DAQ slower than the links, the page cause rising and falling with the
+       returns); the busy check of every top-level test
+   * - R22
+     - The requirements list the descriptor store as holding first page, length, CRC
+       and error flags per link. The close line keeps the length, CRC and flags of a
+       section with data in event memory instead.
+     - requirement deviation
+     - Kept, because a store that holds them needs the eight-deep queue per link
+       that the area target cannot afford. The fragment carries every field as
+       before, and the specification and design notes say where each is kept.
+     - the scoreboard in every top-level test: every word against the model, and
+       each fragment's layout against its own header, with the END word and the CRC
+       word of each link recomputed over its payload; ``top_r22_scoreboard`` (a
+       change of any word of a fragment is caught by both checks); ``top_model_check``
+       (fragments computed by hand)

@@ -91,7 +91,10 @@ predicts:
 * ``VIOL_COUNT`` per code, ``LINK_ERR`` per link and kind, ``EVENTS_READ``,
   ``EVENTS_DISCARDED``, ``L0_WHILE_BUSY``, ``RUN_CYCLES`` and the ``VIOLATION``,
   ``LINK_ERROR`` and ``HALT`` bits of ``IRQ_STATUS``;
-* ``SLOTS`` and ``PAGES`` at idle, with 488 free pages after every fill;
+* ``SLOTS`` and ``PAGES`` at idle, with 464 free pages after every fill;
+* the pages of every section with its close line, ``ceil((n + 4) / 128)`` for ``n``
+  payload words, and the claim of every event, ``ceil((LINK_CAP + 4) / 128)`` pages a
+  link;
 * ``PSLVERR`` of every access, from the register table, the lock rule and the
   recovery rule, and the wait states of every register access;
 * the decision on every L0 and its trigger status bits;
@@ -152,6 +155,23 @@ The model follows these decisions of the specification exactly, with no range:
 * a header that is under way when a deadline passes belongs to a later event and is
   kept.
 
+Scoreboard
+~~~~~~~~~~
+
+``tev_scoreboard`` compares every word of every fragment with the model's, so every
+header field, length, flag, payload word, END word, CRC word and trailer word is
+compared. Beside that it reads each complete fragment by its own header alone and
+checks the layout of the specification: the constant and reserved fields, a length
+within the cap for every link in the mask and zero for the others, each link's END
+word after its payload, its CRC word recomputed over the payload sent and two END
+words, the pad of an odd length, the word count and the fragment CRC. A fragment with
+an abort trailer must be a prefix of the model's fragment followed by a correct
+abort trailer with T1 zero. Its ``self_test`` task changes one bit of one word of a
+model fragment at a time (bits 0, 15 and 31 of every word) and fails if either check
+lets the change through. ``top_r22_scoreboard`` runs it on six fragments with empty,
+odd, even and page-end lengths and links outside the mask, and then checks that the
+number of lengths, END words and CRC words checked equals the sections sent.
+
 What the model does not predict:
 
 * The cycle of each page return and slot acknowledge, which it bounds as above.
@@ -198,6 +218,31 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_residue_worst``
      - every free page drained with whole-page sections and returned by the readout,
        then one-line sections at full rate on all twelve links
+   * - ``top_r18_one_word_end``, ``top_r18_one_word_no_end``
+     - eight sections of one payload word back to back on all twelve links in phase
+       (cap 124, one page of claim a link), closed by the END pair or by the next
+       HEADER, three rounds with one discard
+   * - ``top_r19_reserve_edge``
+     - at the default configuration, held events leave 204 to 227 available pages;
+       then three L0s ten bunches apart, the second inside the reaction time, with
+       the decisions, ``L0_WHILE_BUSY`` and the reports computed by hand
+   * - ``top_r21_long_sections``
+     - sections of 1010 to 1024 words on every link, faster than the DAQ reads them,
+       so the page cause rises and falls with the page returns of the readout
+   * - ``top_r22_scoreboard``
+     - the scoreboard's self test on six fragments, and the count of the fields it
+       checked
+   * - ``top_link_timeout_zero``
+     - ``LINK_TIMEOUT`` at 0, with headers before the L1A, in the cycles right after
+       it and later; every event closes MISSING on every link and every header is
+       stray
+   * - ``top_link_double_advance``
+     - a link closes its expected event MISSING with the header of the next one and
+       then advances again at once, with 0 to 3 idle words between the sections, and
+       a HEADER that closes one section NO_END and the next event MISSING
+   * - ``top_link_dead_overdue``
+     - two dead links close eight overdue events back to back, their L1As one bunch
+       apart, while the other links close short sections in the same cycles
    * - ``top_reset_traffic``, ``top_reset_low_at_start``, ``top_link_reset``
      - reset in mid-traffic and from time zero, a link reset with a section open
    * - ``top_trig_errors``, ``top_link_errors``, ``top_regs``
@@ -260,7 +305,12 @@ The timing and the points settled in the specification are tested as follows:
 * a cut fragment in ``EVENTS_READ``: ``top_builder_reset_alone``,
   ``top_builder_reset_daq_stuck``, ``top_r4_builder_reset``;
 * the builder snapshot fields with a fragment held: ``top_snapshot``;
-* an access whose setup phase falls in reset: ``top_reset_first_access``.
+* an access whose setup phase falls in reset: ``top_reset_first_access``;
+* the close line: the pages of every section and the page-return bound with the CRC
+  word after its section in every test through the model, sections that end
+  exactly at a page end in ``top_corner_reserve_exact`` and ``top_r19_reserve_edge``,
+  sections just past a page end in ``top_r7_page_cross``;
+* ``LINK_TIMEOUT`` at 0: ``top_link_timeout_zero``.
 
 What was run
 ------------
@@ -819,7 +869,7 @@ The cover points of the test plan are covergroups in ``dv/top/tev_cov.sv``, an
 instance in ``tb_top``. They are sampled from the ports and from the state of the
 reference models (``tev_ref_model``, ``tev_ref_log``, ``tev_ref_inject``) and the
 scoreboard, never from the design. Model state is sampled on the falling edge, after
-the model has taken its cycle. Each bin is one point, 207 in all:
+the model has taken its cycle. Each bin is one point, 217 in all:
 
 .. list-table::
    :header-rows: 1
@@ -840,8 +890,8 @@ the model has taken its cycle. Each bin is one point, 207 in all:
      - 8
      - a section closes with the flag set (every flag of the section table)
    * - ``cg_chain``
-     - 16
-     - a section with data closes with 1 to 16 pages
+     - 17
+     - a section with data closes with 1 to 17 pages, its close line included
    * - ``cg_truncation``
      - 2
      - a section is truncated at a cap of 1024 words (2 KiB) and of 2048 words (4 KiB)
@@ -883,6 +933,15 @@ the model has taken its cycle. Each bin is one point, 207 in all:
      - 3
      - twelve links close in one cycle; closes with and without data in one cycle;
        eight events in a row are each closed by all twelve links in one cycle
+   * - ``cg_close_line``
+     - 9
+     - twelve one-word sections close in one cycle on their END pairs, and by the
+       next HEADER; a section ends exactly at a page end, and one word past it; an
+       event closes MISSING with ``LINK_TIMEOUT`` at 0; a link closes again within
+       8 cycles of closing its expected event MISSING on an ahead-by-one header; a
+       link closes overdue events back to back while another closes a section with
+       data; the page cause falls during the readout of a section of 1000 words or
+       more; an L0 is taken from the page reserve inside the reaction time
 
 The cycle D of a request is seen at the ports only by a ``STATUS`` read in D itself,
 in which the reset's own active bit (or ``FILL_DONE`` for a run clear) shows it done
