@@ -51,7 +51,7 @@ endtask
 
 // R19: AN L0 INSIDE THE REACTION TIME AROUND THE PAGE THRESHOLD
 // At the default configuration the page threshold is the claim (108) plus the reserve
-// (108). Three held events leave `level` available pages, from 204 to 227, with
+// (108). Three held events leave from 204 to 227 available pages, with
 // sections that end at page ends. Then three L0s come one after the other, ten
 // bunches apart. From 216 on, busy is low before the first one, the first raises it,
 // the second is inside the reaction time and is taken from the reserve, and the third
@@ -81,6 +81,7 @@ task automatic r19_round(int level);
     for (int link = 0; link < int'(NumLinks); link++) begin
       pages = used[index] / int'(NumLinks) + (link < used[index] % int'(NumLinks) ? 1 : 0);
       plan_length[link] = pages > 0 ? PageWords * pages - CloseLineWords : 0;
+      if (plan_length[link] > int'(tb_cap[link])) plan_length[link] = tb_cap[link];
     end
     send_event(held[index], start + 4 * index, 100, TRIG_L1A, 2000, TRIG_L2A, 100);
   end
@@ -232,7 +233,7 @@ task automatic test_r22_scoreboard();
   tested = 0;
   for (int index = 0; index < 6; index++) begin
     apb_write(RegLinkEn, masks[index%4]);
-    repeat (4) @(posedge clk);
+    repeat (12) @(posedge clk);
     fields = new_l0();
     plan_all(0, 0);
     plan_mask = masks[index%4];

@@ -588,7 +588,7 @@ task automatic test_link_reset_during_readout();
   check(u_model.read_active, "stimulus: the first readout never started");
   id = u_model.read_id;
   first_word = HeaderWords;
-  for (int link = 0; link < 7; link++) first_word += (u_model.events[id].length[link] + 1) / 2 + 1;
+  for (int link = 0; link < 7; link++) first_word += (u_model.events[id].length[link] + 1) / 2 + 2;
   last_word = first_word + (u_model.events[id].length[7] + 1) / 2;
 
   // the next event streams into link 7 while the builder reads link 7 of the first
