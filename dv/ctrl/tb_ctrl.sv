@@ -185,10 +185,6 @@ module tb_ctrl;
     return (int'(ctl.cap[l]) + WordsPerPage - 1) / WordsPerPage;
   endfunction
 
-  function automatic int pick_up_to(int max);
-    return (max <= 0) ? 0 : int'($urandom % (max + 1));
-  endfunction
-
   task automatic clear_models();
     for (int l = 0; l < NumLinks; l++) begin
       close_q[l].delete();
@@ -228,17 +224,17 @@ module tb_ctrl;
         sec_done_valid[l] = 0;
         if (link_exp[l].valid) begin
           if (adv_wait[l] < 0) begin
-            adv_wait[l] = (l == slow_link && chance(20)) ? pick_up_to(slow_delay_max) :
-                pick_up_to(adv_delay_max);
+            adv_wait[l] = (l == slow_link && chance(20)) ? pick(0, slow_delay_max) :
+                pick(0, adv_delay_max);
           end
           if (adv_wait[l] == 0) begin
             close_t job;
             int claim;
             claim = link_exp[l].enabled ? claim_of_link(l) : 0;
             job.slot = int'(link_exp[l].slot);
-            job.pops = pick_up_to(pages_unused ? 0 : claim);
+            job.pops = pick(0, pages_unused ? 0 : claim);
             job.ret = claim - job.pops;
-            job.delay = pick_up_to(close_delay_max);
+            job.delay = pick(0, close_delay_max);
             slot_pages[job.slot] += job.pops;
             close_q[l].push_back(job);
             link_adv[l] = 1;
@@ -320,7 +316,7 @@ module tb_ctrl;
         job.slot = int'(cmd.slot);
         job.discard = cmd.op == BLD_DISCARD;
         job.pages = slot_pages[cmd.slot];
-        job.delay = pick_up_to(bld_delay_max);
+        job.delay = pick(0, bld_delay_max);
         slot_pages[cmd.slot] = 0;
         jobs.push_back(job);
         entry.discard = job.discard;
@@ -1170,8 +1166,8 @@ module tb_ctrl;
     int       base2;
     due = bunches + 2;
     evt = evt_cnt_t'(first_evt);
-    base1 = 6 + pick_up_to(20);
-    base2 = base1 + 20 + pick_up_to(100);
+    base1 = pick(6, 26);
+    base2 = base1 + pick(20, 120);
     // about six events in flight, or an overload now and then
     spacing = chance(30) ? 4 : base2 / 3;
     for (int n = 0; n < events; n++) begin
@@ -1179,82 +1175,81 @@ module tb_ctrl;
       int lat1;
       int lat2;
       int roll;
-      due += longint'(pick_up_to(spacing)) + 1;
-      roll = pick_up_to(99);
+      due += longint'(pick(0, spacing)) + 1;
+      roll = pick(0, 99);
       msg  = make_msg(TRIG_L0, evt);
       if (roll < 2) msg.cluster = 0;
       else if (roll < 4) msg.evt = evt + 1;
       else if (roll < 5) msg.kind = 3'd6;
       plan_at(due, msg);
 
-      lat1 = base1 + pick_up_to(1);
-      roll = pick_up_to(99);
-      if (roll < 3) lat1 = int'(ctl.l1_timeout) + pick_up_to(4);
-      else if (roll < 5) lat1 = pick_up_to(3);
-      else if (roll < 7) lat1 = 4 + pick_up_to(26);
+      lat1 = base1 + pick(0, 1);
+      roll = pick(0, 99);
+      if (roll < 3) lat1 = int'(ctl.l1_timeout) + pick(0, 4);
+      else if (roll < 5) lat1 = pick(0, 3);
+      else if (roll < 7) lat1 = pick(4, 30);
       msg = make_msg(chance(80) ? TRIG_L1A : TRIG_L1R, evt);
       if (roll >= 7 && roll < 10) begin
         // lost
       end else begin
         if (roll >= 10 && roll < 12) msg.bc = msg.bc ^ 12'h1;
         plan_at(due + longint'(lat1), msg);
-        if (roll >= 12 && roll < 15)
-          plan_at(due + longint'(lat1) + longint'(pick_up_to(20)) + 1, msg);
+        if (roll >= 12 && roll < 15) plan_at(due + longint'(lat1) + longint'(pick(0, 20)) + 1, msg);
       end
 
-      lat2 = base2 + pick_up_to(1);
-      roll = pick_up_to(99);
-      if (roll < 2) lat2 = int'(ctl.l2_timeout) + pick_up_to(4);
-      else if (roll < 4) lat2 = lat1 + 8 + pick_up_to(120);
+      lat2 = base2 + pick(0, 1);
+      roll = pick(0, 99);
+      if (roll < 2) lat2 = int'(ctl.l2_timeout) + pick(0, 4);
+      else if (roll < 4) lat2 = lat1 + pick(8, 128);
       msg = make_msg(chance(75) ? TRIG_L2A : TRIG_L2R, evt);
       if (roll >= 4 && roll < 7) begin
         // lost
       end else begin
         if (roll >= 7 && roll < 9) msg.orbit = msg.orbit + 1;
         plan_at(due + longint'(lat2), msg);
-        if (roll >= 9 && roll < 12) plan_at(due + longint'(lat2) + longint'(pick_up_to(30)), msg);
+        if (roll >= 9 && roll < 12) plan_at(due + longint'(lat2) + longint'(pick(0, 30)), msg);
       end
       if (chance(3)) begin
-        plan_at(due + longint'(pick_up_to(50)), make_msg(TRIG_L1A, evt_cnt_t'(32'hC00000 + n)));
+        plan_at(due + longint'(pick(0, 50)), make_msg(TRIG_L1A, evt_cnt_t'(32'hC00000 + n)));
       end
-      if (chance(2)) plan_at(due + longint'(pick_up_to(50)), make_msg(3'd7, evt));
+      if (chance(2)) plan_at(due + longint'(pick(0, 50)), make_msg(3'd7, evt));
       evt = evt + 1'b1;
     end
   endtask
 
   task automatic randomize_knobs();
-    adv_delay_max = pick_up_to(12);
-    slow_link = chance(50) ? pick_up_to(NumLinks - 1) : -1;
+    adv_delay_max = pick(0, 12);
+    slow_link = chance(50) ? pick(0, NumLinks - 1) : -1;
     slow_delay_max = 2 * int'(ctl.link_timeout) + 100;
-    close_delay_max = pick_up_to(12);
-    pop_pct = 30 + pick_up_to(70);
-    push_pct = 30 + pick_up_to(70);
-    wr_ready_pct = 20 + pick_up_to(80);
-    cmd_ready_pct = 20 + pick_up_to(80);
-    bld_delay_max = pick_up_to(40);
+    close_delay_max = pick(0, 12);
+    pop_pct = pick(30, 100);
+    push_pct = pick(30, 100);
+    wr_ready_pct = pick(20, 100);
+    cmd_ready_pct = pick(20, 100);
+    bld_delay_max = pick(0, 40);
   endtask
 
   // Random config of locked registers, only while idle after reset.
   task automatic randomize_config();
-    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = sec_len_t'(1 + pick_up_to(511));
-    ctl.reaction_time = bunch_time_t'(pick_up_to(10));
-    ctl.slot_reserve = (SlotWidth + 1)'(pick_up_to(2));
-    ctl.page_reserve = page_count_t'(pick_up_to(60));
-    ctl.link_timeout = bunch_time_t'(20 + pick_up_to(100));
-    free_init = 120 + pick_up_to(368);
+    for (int l = 0; l < MaxLinks; l++) ctl.cap[l] = sec_len_t'(pick(1, 512));
+    ctl.reaction_time = bunch_time_t'(pick(0, 10));
+    ctl.slot_reserve = (SlotWidth + 1)'(pick(0, 2));
+    ctl.page_reserve = page_count_t'(pick(0, 60));
+    ctl.link_timeout = bunch_time_t'(pick(20, 120));
+    free_init = pick(120, 488);
   endtask
 
   task automatic random_side_inputs(input longint stop_cycle);
     while (cycle < stop_cycle && plan.size() > 0) begin
-      idle(1 + pick_up_to(200));
+      idle(pick(1, 201));
       if (chance(20)) begin
         recovery_active = 1'b1;
-        idle(1 + pick_up_to(30));
+        idle(pick(1, 31));
         recovery_active = 1'b0;
       end
       if (chance(10)) begin
         ctl.force_busy = 1'b1;
-        idle(1 + pick_up_to(30));
+        idle(pick(1, 31));
         ctl.force_busy = 1'b0;
       end
       if (chance(20)) ctl.link_en = link_mask_t'($urandom);
@@ -1296,7 +1291,7 @@ module tb_ctrl;
     for (int round = 0; round < 4; round++) begin
       randomize_knobs();
       plan_random(200, round * 300);
-      run_plan(cycle + longint'(pick_up_to(2000)) + 200);
+      run_plan(cycle + longint'(pick(0, 2000)) + 200);
       plan.delete();
       reset_block();
       // the descriptor store is ready once out of reset
