@@ -24,9 +24,9 @@ help:
 	@echo "make model       Murphi models in model/ with rumur"
 	@echo "make formal      SymbiYosys proofs in formal/ at small sizes"
 	@echo "make mutants     every row of mut/mutants.tsv, each on a copy against the tests of its unit"
-	@echo "make mutants-ci  every fourth row of mut/mutants.tsv, the share that CI runs"
+	@echo "make mutants-ci  every fourth row of mut/mutants.tsv without the eqy proofs, the share that CI runs"
 	@echo "mut/draw.sh -a TOTAL | -n COUNT -t TESTS FILE...    appends mutants to the table"
-	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [ID...]  runs mutants on copies"
+	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [-p] [ID...]  runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
 	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
@@ -114,7 +114,7 @@ mutants:
 	mut/run.sh
 
 mutants-ci:
-	mut/run.sh -e 4
+	mut/run.sh -e 4 -p
 
 # SYNTHESIS
 synth:

@@ -490,9 +490,11 @@ input port connections, where the operator ties the input to ``'0`` or ``'1``. A
 only when its line is gone or it does not build, and a later draw only adds rows.
 
 The tests of a row are those of its unit in ``mut/unit_tests.txt``, the random tests
-of the unit's testbench first. ``mut/run.sh`` first runs every named test on an
-unchanged copy, where all of them must pass. It then runs the tests of each mutant
-one at a time and stops at the first that fails, which kills the mutant. A cycle
+of the unit's testbench first. ``mut/run.sh`` first builds the testbenches of the
+named tests on an unchanged copy. It then runs the tests of each mutant one at a
+time and stops at the first that fails, which kills the mutant. Every test that
+killed a mutant is then run once on the unchanged copy, where it must pass, so that
+no kill comes from a test that fails without the mutant. A cycle
 watchdog of the testbench counts as a kill. A build error or a wall-clock time-out
 (``MUT_TIMEOUT``, 300 s a test) is an error and never a kill.
 
@@ -593,7 +595,10 @@ a port that carries ``state_q`` unchanged gives the register the port's name and
 cuts it.
 
 ``make mutants`` runs every row and ``make mutants-ci`` every fourth row of the
-table, which is the share that CI runs.
+table, which is the share that CI runs. The CI share runs the tests of its rows
+marked ``equivalent (proved):`` but takes their eqy proofs as given
+(``mut/run.sh -p``), because each proof takes minutes. ``make mutants`` runs every
+proof again.
 
 The full draw on the frozen RTL kept 30 earlier rows (M013, M019 and M020 left with
 their lines) and added 110, 140 rows in all, 82 of them on control lines. The rows

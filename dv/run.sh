@@ -3,10 +3,11 @@ set -euo pipefail
 
 usage() {
   cat <<'EOF'
-usage: dv/run.sh [-k REGEX] [-j JOBS] [-n]
+usage: dv/run.sh [-k REGEX] [-j JOBS] [-n] [-b]
   -k REGEX  run only tests whose name matches REGEX (grep -E)
   -j JOBS   parallel builds and runs (default: nproc)
   -n        list the tests in the order they would start, and stop
+  -b        build the testbenches of the tests, and stop
 Each line of dv/<area>/tests.list is "<name> <filelist> <top> [+plusargs]".
 Every (filelist, top) is built once into $BUILD_DIR/sim/<top>/ (BUILD_DIR=build).
 A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
@@ -24,12 +25,13 @@ EOF
 cd "$(dirname "$0")/.."
 regex='.'
 jobs=$(nproc)
-dry_run=0
-while getopts 'k:j:nh' opt; do
+dry_run=0 build_only=0
+while getopts 'k:j:nbh' opt; do
   case $opt in
     k) regex=$OPTARG ;;
     j) jobs=$OPTARG ;;
     n) dry_run=1 ;;
+    b) build_only=1 ;;
     *) usage; exit 2 ;;
   esac
 done
@@ -141,6 +143,19 @@ if ((${#tops[@]} > 0)); then
   for top in "${tops[@]}"; do
     printf '%s\n%s\n%s\n' "${build_of_top[$top]}" "$top" "$build_jobs"
   done | xargs -d '\n' -n 3 -P "$parallel" bash -c 'build_one "$@"' _
+fi
+
+if ((build_only)); then
+  status=0
+  for top in "${tops[@]}"; do
+    if [[ -e $SIM/$top.built ]]; then
+      echo "BUILT $top"
+    else
+      echo "FAIL $top ($(cat "$SIM/$top.failed" 2>/dev/null || echo 'build missing'))"
+      status=1
+    fi
+  done
+  exit $status
 fi
 
 # RUNS

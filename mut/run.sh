@@ -3,34 +3,37 @@ set -euo pipefail
 
 usage() {
   cat <<'EOF'
-usage: mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [ID...]
+usage: mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [-p] [ID...]
 Applies each mutant of TABLE (default mut/mutants.tsv) to a copy of the
 repository in $BUILD_DIR/mut/<id>/ and runs its tests there with dv/run.sh -k,
 one after the other, until one fails.
   -e EVERY  only every EVERY-th row of the table, from the first (the CI share)
+  -p        take the eqy proofs of the rows marked "equivalent (proved)" as given
+            (the run without -p proves them again)
 Verdicts: KILLED (a test failed), SURVIVED, ERROR (build error or wall-clock
 timeout, MUT_TIMEOUT seconds per test, default 300), GONE (the line is no longer
-in the file). The named tests are first run on an unchanged copy, where every one
-must pass. The last column of a row may hold "equivalent: REASON" (the survivor
-passes only if mut/equiv.sh proves it), "equivalent (proved): REASON" (the same,
-with the eqy configuration mut/eqy/<id>.eqy), "equivalent (argued): REASON" (for
-an equivalence no proof can show), or any other reason, a waiver. The run fails on
-an unwaived survivor, an ERROR, a test that fails without a mutant, or more than
-two waivers. A row that does not build or whose line is gone may be removed.
-Mutants are built with the Verilator options MUT_VERILATOR_FLAGS (see BUILD
-OPTIONS below) through ccache in $BUILD_DIR/mut/ccache, so that a mutant
-recompiles only the module it changes.
+in the file). Every test that kills a mutant is also run on an unchanged copy,
+where it must pass. The last column of a row may hold "equivalent: REASON" (the
+survivor passes only if mut/equiv.sh proves it), "equivalent (proved): REASON"
+(the same, with the eqy configuration mut/eqy/<id>.eqy), "equivalent (argued):
+REASON" (for an equivalence no proof can show), or any other reason, a waiver.
+The run fails on an unwaived survivor, an ERROR, a killing test that fails without
+a mutant, or more than two waivers. A row that does not build or whose line is
+gone may be removed. Mutants are built with the Verilator options
+MUT_VERILATOR_FLAGS (see BUILD OPTIONS below) through ccache in
+$BUILD_DIR/mut/ccache, so that a mutant recompiles only the module it changes.
 EOF
 }
 
 [[ ${1:-} == --help ]] && { usage; exit 0; }
 cd "$(dirname "$0")/.."
-table=mut/mutants.tsv jobs=$(nproc) every=1
-while getopts 'f:j:e:h' opt; do
+table=mut/mutants.tsv jobs=$(nproc) every=1 proofs=1
+while getopts 'f:j:e:ph' opt; do
   case $opt in
     f) table=$OPTARG ;;
     j) jobs=$OPTARG ;;
     e) every=$OPTARG ;;
+    p) proofs=0 ;;
     *) usage; exit 2 ;;
   esac
 done
@@ -83,17 +86,17 @@ copy_repo() {
 }
 export -f copy_repo
 
-# REFERENCE RUN
-# Every named test must pass on the unchanged design with the mutant build options.
-# This also fills the compiler cache with the objects of every testbench.
+# REFERENCE BUILD
+# Every testbench of the named tests is built once on the unchanged design with the
+# mutant build options, which fills the compiler cache for the mutants.
 status=0
 if ((${#all_tests[@]} > 0)); then
   copy_repo "$WORK/reference"
   pattern="^($(printf '%s\n' "${!all_tests[@]}" | sort | paste -sd '|'))\$"
-  if ! (cd "$WORK/reference" && BUILD_DIR=build KNOWN_ISSUES=/dev/null TEST_TIMEOUT=$MUT_TIMEOUT \
-    dv/run.sh -j "$jobs" -k "$pattern") >"$WORK/logs/reference.log" 2>&1; then
-    grep -E '^FAIL ' "$WORK/logs/reference.log" | sed 's/^/mut\/run.sh: without a mutant: /'
-    echo "mut/run.sh: a named test fails without a mutant, see $WORK/logs/reference.log"
+  if ! (cd "$WORK/reference" && BUILD_DIR=build dv/run.sh -b -j "$jobs" -k "$pattern") \
+    >"$WORK/logs/reference_build.log" 2>&1; then
+    grep -E '^FAIL ' "$WORK/logs/reference_build.log" | sed 's/^/mut\/run.sh: without a mutant: /'
+    echo "mut/run.sh: a testbench does not build without a mutant, see $WORK/logs/reference_build.log"
     exit 1
   fi
 fi
@@ -146,6 +149,8 @@ run_one() {
   # with the argument written in its row where no proof can be run.
   if [[ $verdict == SURVIVED && $note == "equivalent (argued):"* ]]; then
     verdict=EQUIVALENT reason='(argued in the table)'
+  elif [[ $verdict == SURVIVED && $note == "equivalent (proved):"* ]] && ((!proofs)); then
+    verdict=EQUIVALENT reason='(eqy proof not run again, see mut/eqy)'
   elif [[ $verdict == SURVIVED && ($note == equivalent:* || $note == "equivalent (proved):"*) ]]; then
     if mut/equiv.sh "$REPO" "$dir" "$file" "$id" >>"$WORK/logs/$id.log" 2>&1; then
       verdict=EQUIVALENT reason='(proved by mut/equiv.sh)'
@@ -157,6 +162,7 @@ run_one() {
   [[ $verdict == ERROR ]] || rm -rf "$dir"
 }
 export -f run_one
+export proofs
 
 if ((${#selected[@]} > 0)); then
   for id in "${selected[@]}"; do
@@ -165,10 +171,31 @@ if ((${#selected[@]} > 0)); then
   done | xargs -d '\n' -n 7 -P "$jobs" bash -c 'run_one "$1" "$2" "$3" "$4" "$5" "$6" "$7"' _
 fi
 
+# KILLING TESTS WITHOUT A MUTANT
+# A kill counts only if its test passes on the unchanged copy, built as the mutants
+# are. Tests that no mutant failed need no such run.
+declare -A killers=()
+for id in "${selected[@]}"; do
+  read -r verdict test _ <"$WORK/$id.result" 2>/dev/null || continue
+  [[ $verdict == KILLED ]] && killers[$test]=1
+done
+declare -A clean=()
+if ((${#killers[@]} > 0)); then
+  pattern="^($(printf '%s\n' "${!killers[@]}" | sort | paste -sd '|'))\$"
+  (cd "$WORK/reference" && BUILD_DIR=build KNOWN_ISSUES=/dev/null TEST_TIMEOUT=$MUT_TIMEOUT \
+    dv/run.sh -j "$jobs" -k "$pattern") >"$WORK/logs/reference.log" 2>&1 || true
+  while read -r verdict test _; do
+    [[ $verdict == PASS ]] && clean[$test]=1
+  done <"$WORK/logs/reference.log"
+fi
+
 # REPORT
 declare -A count=([KILLED]=0 [EQUIVALENT]=0 [SURVIVED]=0 [ERROR]=0 [GONE]=0)
 for id in "${selected[@]}"; do
   read -r verdict reason <"$WORK/$id.result" || verdict=ERROR reason="no result"
+  if [[ $verdict == KILLED && -z ${clean[${reason%% *}]:-} ]]; then
+    verdict=ERROR reason="(${reason%% *} fails without the mutant, see $WORK/logs/reference.log)"
+  fi
   waiver=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$table")
   count[$verdict]=$((count[$verdict] + 1))
   if [[ $verdict == SURVIVED && -n $waiver && $waiver != equivalent* ]]; then
