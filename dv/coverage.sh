@@ -9,7 +9,8 @@ usage: dv/coverage.sh [-k REGEX] [-j JOBS] [-r]
   -r        report again from the data of the last run, with the current waivers
 Runs the tests of dv/*/tests.list through dv/run.sh with Verilator line, branch and
 user coverage, on a copy of rtl/, dv/ and formal/ in $BUILD_DIR/coverage
-(BUILD_DIR=build). The data of the tests that passed is merged over instances and
+(BUILD_DIR=build). dv/coverage.vlt leaves the testbench files out of the line and
+branch coverage, which is reported for the RTL only. The data of the tests that passed is merged over instances and
 testbenches and reported for every file of rtl/tev.f. A line counts as covered when
 every coverage point on it (statement block, if or else arm, case item) was hit at
 least once. Exclusions are read from dv/coverage_waivers.txt, one a line:
@@ -57,7 +58,7 @@ if ((rerun)); then
   (
     cd "$source"
     BUILD_DIR=$out COVERAGE_DIR=$data TEST_TIMEOUT=${TEST_TIMEOUT:-1800} \
-      VERILATOR_EXTRA_FLAGS='--coverage-line --coverage-user' \
+      VERILATOR_EXTRA_FLAGS='--coverage-line --coverage-user dv/coverage.vlt' \
       dv/run.sh -k "$regex" -j "$jobs"
   ) | tee "$out/run.txt" || status=$?
 else
