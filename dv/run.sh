@@ -14,7 +14,9 @@ A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
 seconds (default 600). Tests get +TEST_NAME=<name> and a fixed random initial
 state. A failing test named in dv/known_issues.list ("<name> <reason>") is
 reported as XFAIL; a listed test that passes is XPASS and fails the run.
-VERILATOR_EXTRA_FLAGS is added to every Verilator build. With COVERAGE_DIR set,
+The testbenches compile their C++ at -O1, except those named in OPTIMIZED_TOPS
+(default tb_top), which keep -Os. VERILATOR_EXTRA_FLAGS is added to every
+Verilator build after these options. With COVERAGE_DIR set,
 each test writes its coverage data to COVERAGE_DIR/<name>.dat.
 Tests start longest first: the tests in LONG_TESTS, then tests with no time
 recorded in $BUILD_DIR/sim/durations (in list order), then the others by the
@@ -39,6 +41,7 @@ done
 sim=${BUILD_DIR:-build}/sim
 export SIM=$sim LOGS=$sim/logs RESULTS=$sim/results TIMES=$sim/times
 export TEST_TIMEOUT=${TEST_TIMEOUT:-600} BUILD_TIMEOUT=${BUILD_TIMEOUT:-1200}
+export OPTIMIZED_TOPS=${OPTIMIZED_TOPS-tb_top}
 known_list=${KNOWN_ISSUES:-dv/known_issues.list}
 durations=$sim/durations
 # Tests that take several minutes each, longest first, for a build folder without
@@ -120,11 +123,15 @@ for entry in "${tests[@]}"; do
 done
 
 # BUILDS
+# The unit tests run for seconds, so their testbenches compile at -O1, which
+# builds about a fifth faster than Verilator's -Os. The testbenches in
+# OPTIMIZED_TOPS keep -Os for their long tests.
 build_one() {
-  local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0
+  local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0 opt=()
+  [[ " $OPTIMIZED_TOPS " == *" $top "* ]] || opt=(-MAKEFLAGS OPT_FAST=-O1)
   rm -f "$SIM/$top.built"
   timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -O2 \
-    --x-assign unique --x-initial unique --build-jobs "$build_jobs" ${VERILATOR_EXTRA_FLAGS:-} \
+    --x-assign unique --x-initial unique --build-jobs "$build_jobs" "${opt[@]}" ${VERILATOR_EXTRA_FLAGS:-} \
     --top-module "$top" -f "$filelist" --Mdir "$SIM/$top" >"$log" 2>&1 </dev/null || rc=$?
   case $rc in
     0) touch "$SIM/$top.built" ;;
@@ -134,12 +141,23 @@ build_one() {
 }
 export -f build_one
 
-tops=("${!build_of_top[@]}")
+# The testbenches build in the start order of their tests, so the top-level one,
+# which takes longest, starts first.
+tops=()
+declare -A queued=()
+for entry in "${order[@]}"; do
+  read -r _ _ top _ <<<"$entry"
+  [[ -n ${queued[$top]:-} ]] && continue
+  queued[$top]=1
+  tops+=("$top")
+done
 if ((${#tops[@]} > 0)); then
   parallel=$((${#tops[@]} < jobs ? ${#tops[@]} : jobs))
-  # Each build may compile on half the cores: the unit testbenches finish early, and
-  # the top-level one would otherwise compile on one core alone.
-  build_jobs=$((jobs / 2 > 0 ? jobs / 2 : 1))
+  # Each build may compile on half the cores, and on two at least: the unit
+  # testbenches finish early, and Verilator groups the C++ of the top-level one
+  # into as many files as it has jobs, which on one job is a single compile of
+  # over 15 minutes.
+  build_jobs=$((jobs / 2 > 1 ? jobs / 2 : (jobs > 1 ? 2 : 1)))
   for top in "${tops[@]}"; do
     printf '%s\n%s\n%s\n' "${build_of_top[$top]}" "$top" "$build_jobs"
   done | xargs -d '\n' -n 3 -P "$parallel" bash -c 'build_one "$@"' _
