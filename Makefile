@@ -30,7 +30,7 @@ help:
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
 	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
-	@echo "make pnr         ORFS layout of tev_top with syn/pnr.mk, in $(BUILD)/pnr (hours)"
+	@echo "make pnr         ORFS layout of every unit (UNIT=name picks one) with syn/pnr.mk, in $(BUILD)/pnr/UNIT"
 	@echo "make clean       remove $(BUILD)/"
 
 # LINT
@@ -138,16 +138,27 @@ gls:
 	dv/gls/run.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/gls
 
 # LAYOUT
-# The flow stops at the final report, without metal fill or a merged GDS.
-PNR_WORK := $(abspath $(BUILD))/pnr
-PNR_FLOW := TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
-  WORK_HOME=$(PNR_WORK) DESIGN_NAME=$(TOP)
+# Every unit of tev_top that holds logic is laid out alone with its own macros, in
+# $(BUILD)/pnr/UNIT. UNIT picks one or more; without it the units run one after
+# another. The flow stops at the final report, without metal fill or a merged GDS.
+PNR_UNITS := tev_link_rx tev_pattern_lane tev_mem_arb tev_page_alloc tev_desc_store \
+  tev_builder tev_rdo tev_ctrl tev_regs tev_trig_log tev_recovery
+UNIT ?= $(PNR_UNITS)
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
-	@test "$(TOP)" = tev_top || { echo "pnr: lays out tev_top only"; exit 1; }
-	$(PNR_FLOW) route
-	$(PNR_FLOW) $(PNR_WORK)/logs/ihp-sg13g2/tev/base/6_report.log
-	syn/pnr_report.sh $(PNR_WORK)
+	@for unit in $(UNIT); do \
+	  [[ " $(PNR_UNITS) " == *" $$unit "* ]] || { echo "pnr: $$unit is not one of: $(PNR_UNITS)"; exit 1; }; \
+	done
+	@status=0; \
+	for unit in $(UNIT); do \
+	  work=$(abspath $(BUILD))/pnr/$$unit; \
+	  flow="$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$$work DESIGN_NAME=$$unit"; \
+	  echo "pnr: $$unit in $$work"; \
+	  { TMPDIR=/tmp $$flow route && TMPDIR=/tmp $$flow $$work/logs/ihp-sg13g2/tev/base/6_report.log; } || \
+	    { echo "pnr: the flow stopped on $$unit"; status=1; }; \
+	done; \
+	syn/pnr_report.sh $(addprefix $(abspath $(BUILD))/pnr/,$(UNIT)) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

@@ -1,17 +1,34 @@
 current_design $::env(DESIGN_NAME)
 
 set clk_period 12.5
-set input_max [expr {$clk_period * 0.3}]
-set input_min 0.5
-set output_max [expr {$clk_period * 0.3}]
-set output_min 0.5
-
 create_clock -name clk -period $clk_period [get_ports clk]
 
-set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
-set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]
+# PORT BUDGET
+# A path between units is given 2.5 ns in the sending unit from the clock edge to its
+# port, 2.5 ns of wire and clock skew, and 7.5 ns in the receiving unit, so an input
+# arrives at 5.0 ns and an output must leave the receiver its 7.5 ns. For hold, the
+# other end is a flop of the neighbouring unit beside the port. Its clock arrives at
+# least 0.3 ns after the edge when it launches (0.5 ns with its clock-to-output) and at
+# most 0.5 ns after the edge when it captures.
+set input_max [expr {$clk_period * 0.4}]
+set input_min 0.5
+set output_max [expr {$clk_period * 0.8}]
+set output_min -0.5
+set data_inputs [all_inputs -no_clocks]
+
+# The reset enters tev_top through the reset synchronizer, whose two flops retime its
+# release, so it has no timed path from the port. Inside a unit the reset comes from a
+# flop of the synchronizer and is budgeted like data.
+if { $::env(DESIGN_NAME) eq "tev_top" } {
+  set_false_path -from [get_ports rst_n]
+}
+
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset enters through the reset synchronizer, whose two flops retime its release.
-set_false_path -from [get_ports rst_n]
+# PORT DRIVE AND LOAD
+# Each port is driven by, or drives, a repeater of the wire between units.
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]

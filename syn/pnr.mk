@@ -1,30 +1,36 @@
 include $(dir $(DESIGN_CONFIG))config.mk
 
 # FLOORPLAN
-# The core ring needs about 17 um between die and core.
-export CORE_UTILIZATION = 50
-export CORE_ASPECT_RATIO = 1
+# A unit without macros is sized by utilization. A unit with macros gets its die
+# from the macro sizes, because a square from utilization is narrower than the
+# 784 um macros. The core ring needs about 17 um between die and core.
 export CORE_MARGIN = 20
-export MACRO_PLACE_HALO = 40 40
+export CORE_ASPECT_RATIO = 1
+export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl
 
+PNR_UTILIZATION = 40
+PNR_UTILIZATION_tev_recovery = 20
+
+# die and core corners in um, x0 y0 x1 y1
+PNR_DIE_tev_pattern_lane = 0 0 360 300
+PNR_DIE_tev_trig_log = 0 0 900 380
+PNR_DIE_tev_page_alloc = 0 0 800 520
+
+ifneq ($(PNR_DIE_$(DESIGN_NAME)),)
+  export DIE_AREA = $(PNR_DIE_$(DESIGN_NAME))
+  export CORE_AREA = $(shell echo $(DIE_AREA) | awk '{ m = $(CORE_MARGIN); print $$1 + m, $$2 + m, $$3 - m, $$4 - m }')
+  unexport CORE_UTILIZATION
+  override CORE_UTILIZATION =
+else
+  export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),$(PNR_UTILIZATION))
+endif
+
 # PLACEMENT
-# Timing-driven placement keeps the bank arbiters next to their macros and the links.
-# Without it, 1,197 endpoints still missed setup after the clock-tree repair, against
-# 128 with it.
-export PLACE_DENSITY = 0.50
+# Timing-driven placement keeps the logic of a port path short.
+export PLACE_DENSITY = 0.60
 export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
-# TIMING REPAIR
-# Thousands of endpoints miss setup after placement, so repair works on the worst fifth
-# of them to keep the run within hours.
-export TNS_END_PERCENT = 20
-export SKIP_LAST_GASP = 1
-
 # ROUTING
-# The block has about 180,000 cells, so the global router skips its incremental repair
-# and the detailed router stops after six iterations.
-export SKIP_INCREMENTAL_REPAIR = 1
-export DETAILED_ROUTE_END_ITERATION = 6
 export USE_FILL = 0

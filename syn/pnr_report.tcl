@@ -1,4 +1,4 @@
-# Post-route figures of the layout at the slow and fast corners, run by OpenROAD.
+# Figures of one unit's layout at the slow and fast corners, run by OpenROAD.
 define_corners slow fast
 foreach corner {slow fast} {
   foreach lib $::env(PNR_LIBS_[string toupper $corner]) {
@@ -14,6 +14,35 @@ if { $::env(PNR_SPEF) ne "" } {
   estimate_parasitics -placement
 }
 set_propagated_clock [all_clocks]
+
+# CELLS AND NETS
+# Fill and decap cells are not counted. A signal net with two or more pins and no wire
+# is unrouted.
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master getType] ne "CORE_SPACER" && ![string match "*decap*" [$master getName]] } {
+    incr cells
+  }
+}
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts "PNR cells $cells macros $macros"
+puts "PNR unrouted $unrouted"
 
 # AREA
 puts "PNR die_area [ord::get_die_area]"
@@ -34,6 +63,9 @@ foreach corner {slow fast} {
       }
     }
     close $file
+    report_checks -corner $corner -path_delay $delay -group_path_count 20 \
+      -endpoint_path_count 1 -fields {slew cap fanout} -digits 3 \
+      > $::env(PNR_OUT)/${check}_paths_$corner.rpt
     puts [format "PNR %s %s worst_slack %.3f ns tns %.3f ns failing_endpoints %d" $corner $check \
       [sta::worst_slack -corner $corner -$delay] \
       [sta::total_negative_slack -corner $corner -$delay] \
