@@ -154,7 +154,8 @@ pnr:
 	  work=$(abspath $(BUILD))/pnr/$$unit; \
 	  flow="$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$$work DESIGN_NAME=$$unit"; \
 	  echo "pnr: $$unit in $$work"; \
-	  { TMPDIR=/tmp $$flow route && TMPDIR=/tmp $$flow $$work/logs/ihp-sg13g2/tev/base/6_report.log; } || \
+	  { TMPDIR=/tmp $$flow route && TMPDIR=/tmp $$flow $$work/logs/ihp-sg13g2/tev/base/6_report.log \
+	    $$work/results/ihp-sg13g2/tev/base/6_final.sdc; } || \
 	    { echo "pnr: the flow stopped on $$unit"; status=1; }; \
 	done; \
 	syn/pnr_report.sh $(addprefix $(abspath $(BUILD))/pnr/,$(UNIT)) || status=1; \

@@ -774,14 +774,109 @@ for a hierarchical report, lists the cell area and flops of every unit.
 
 The figures come from ``make sta``, which uses no wire parasitics. Every variant has
 about 1,100 failing hold endpoints there, all at SRAM address, data and enable inputs
-with their 1 ns hold time under an ideal clock. Clock-tree synthesis and hold repair
-in ``make pnr`` remove them: after the clock tree, hold is met at both corners
-(``syn/pnr_report.sh WORK cts``). Setup after placement is worse than these figures
-show, because the wires across the 3.7 mm die are long. After the clock tree, with
-placement parasitics, the slow corner misses setup by up to 1.57 ns on 266 endpoints
-in four groups: the read capture of ``tev_mem_arb`` behind the bank read multiplexer,
-the clock-gate enables of the links, the APB response and the pending counts of
-``tev_counters``. Timing-driven placement (``syn/pnr.mk``) brought the failing
-endpoints from 1,197 to 128 at that stage of the flow's own repair, for a worst slack
-of -1.57 ns against -0.98 ns. Global routing of that layout ends with local congestion
-around the descriptor-store read bus. The README lists the layout figures.
+with their 1 ns hold time under an ideal clock, which clock-tree synthesis and hold
+repair remove. They were measured with an earlier port budget (30 % of the period
+for every input and output, 0.5 ns minimum), not with the one of Layout below.
+
+A layout of the whole block (about 180,000 cells on a 3.7 mm die) got through clock-
+tree synthesis, where hold was met at both corners and the slow corner missed setup
+by up to 1.57 ns on 266 endpoints in four groups: the read capture of
+``tev_mem_arb`` behind the bank read multiplexer, the clock-gate enables of the
+links, the APB response and the pending counts of ``tev_counters``. Its global
+routing stopped on local congestion around the descriptor-store read bus. The block
+is therefore laid out unit by unit.
+
+Layout
+------
+
+``make pnr`` lays out every unit of ``tev_top`` that holds logic as a top of its own,
+with its macros, through OpenROAD-flow-scripts to detailed routing and the final
+report. The requirements allow this for a block past 40,000 cells, and a whole-block
+run takes more hours than we can give it. Every unit uses ``syn/pnr.mk`` (which reads
+the synthesis settings of ``syn/config.mk``) and ``syn/constraint.sdc``. ``UNIT``
+selects one or more units, and each one works in ``build/pnr/UNIT``, so units can
+run side by side::
+
+    make pnr UNIT=tev_rdo NUM_CORES=2
+    syn/pnr_report.sh build/pnr/tev_rdo
+
+The link receiver and the injector lane are laid out once, as ``tev_link_rx`` and
+``tev_pattern_lane``, because every one of their twelve instances is the same. Each
+unit is synthesized with its parameters at their defaults, which are the
+configuration that ``tev_top`` passes (``TevCfgDefault``), and hierarchically, as in
+``make synth``. The recovery controller is a unit of 90 cells; it is laid out on its
+own all the same, because its ports carry paths between the register file and the
+rest of the block.
+
+A unit signs off when every net is routed, the detailed router leaves no DRC
+violation, and no setup or hold slack is negative at the slow (1.08 V, 125 C) or the
+fast corner (1.32 V, -40 C, macros at -55 C) after routing, with the parasitics that
+the flow extracts. ``syn/pnr_report.sh`` prints one row per unit with these figures.
+A path that fails is fixed in the RTL, never by a slower clock or a looser budget.
+
+Port budget
+~~~~~~~~~~~
+
+A unit sees the rest of the block only through the delays on its ports. The
+architecture wants every path between units to start and end at a flop or close to
+one, so we split the 12.5 ns of such a path as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of a path between units
+     - budget
+     - what it covers
+   * - sending unit, clock edge to output port
+     - 2.5 ns
+     - clock tree, clock-to-output and a gate or two
+   * - wire between the units
+     - 2.5 ns
+     - about 4 mm of buffered wire at the slow corner, and the skew between the
+       clock trees of the two units
+   * - receiving unit, input port to flop
+     - 7.5 ns
+     - logic and setup time
+
+This gives the delays of ``syn/constraint.sdc``, the same for every port of every
+unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - delay
+     - value
+     - reason
+   * - input, maximum
+     - 5.0 ns (40 %)
+     - sending unit and wire
+   * - output, maximum
+     - 10.0 ns (80 %)
+     - wire and receiving unit
+   * - input, minimum
+     - 0.5 ns
+     - a flop of a neighbouring unit beside the port, whose clock arrives at least
+       0.3 ns after the edge at the fast corner, with its clock-to-output
+   * - output, minimum
+     - -0.5 ns
+     - a flop of a neighbouring unit beside the port, whose clock arrives up to
+       0.5 ns after the edge at the fast corner
+   * - input drive, output load
+     - ``sg13g2_buf_4``, 20 fF
+     - the repeater that drives or receives the wire between units
+
+Note that a combinational path from an input to an output fails by 2.5 ns with no
+logic on it, because it would cross two wires in one cycle. Such a path must be cut
+by a flop in one of the units. The reset of a unit comes from a flop of the reset
+synchronizer in ``tev_top``, so it is budgeted like data and its recovery and
+removal checks are timed. The only timing exception is at ``tev_top``, where
+``rst_n`` enters through the synchronizer and is a false path.
+
+Layout per unit
+~~~~~~~~~~~~~~~
+
+A unit without macros is sized by utilization (40 %). A unit with macros is given a
+die from the sizes of its macros, because the 64-bit macros are 784 um wide. The core
+is 20 um inside the die for the power ring, every macro has a 20 um halo, and
+placement is timing-driven at a density of 0.60.
+

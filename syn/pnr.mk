@@ -10,9 +10,11 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(REPO_DIR)/syn/pdn.tcl
 
 PNR_UTILIZATION = 40
-PNR_UTILIZATION_tev_recovery = 20
 
-# die and core corners in um, x0 y0 x1 y1
+# die in um, x0 y0 x1 y1
+# The recovery controller has too few cells for a core of 100 um, which the power ring
+# needs.
+PNR_DIE_tev_recovery = 0 0 150 150
 PNR_DIE_tev_pattern_lane = 0 0 360 300
 PNR_DIE_tev_trig_log = 0 0 900 380
 PNR_DIE_tev_page_alloc = 0 0 800 520
@@ -23,7 +25,7 @@ ifneq ($(PNR_DIE_$(DESIGN_NAME)),)
   unexport CORE_UTILIZATION
   override CORE_UTILIZATION =
 else
-  export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(DESIGN_NAME)),$(PNR_UTILIZATION))
+  export CORE_UTILIZATION = $(PNR_UTILIZATION)
 endif
 
 # PLACEMENT

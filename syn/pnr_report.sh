@@ -6,7 +6,10 @@
 # nets, the detailed-route DRC count and the power at each corner. With -s cts it
 # prints the same figures after clock-tree synthesis, with placement parasitics and
 # without routing figures, for a layout that stopped later. A unit whose reports or
-# sections are missing gets a message instead of a row, and the script then fails.
+# sections are missing gets a message instead of a row. The script fails when a unit
+# has no row or misses sign-off (a net unrouted, a DRC violation or a negative slack).
+# The failing endpoints of each check and corner, with their start points and slack,
+# are listed in WORK/pnr_report_final (or pnr_report_cts).
 set -euo pipefail
 stage=final
 if [[ ${1:-} == -s ]]; then
@@ -83,19 +86,27 @@ report_unit() {
       line=$(grep -E "^PNR $corner $check worst_slack -?[0-9.]+ ns tns -?[0-9.]+ ns failing_endpoints [0-9]+$" "$log" || true)
       [[ -n $line && $(wc -l <<<"$line") -eq 1 ]] || { echo "$name: no $check summary at the $corner corner, see $log"; return 1; }
       read -r _ _ _ _ worst _ _ tns _ _ failing <<<"$line"
+      if { [[ $worst == -* ]] && ((failing == 0)); } || { [[ $worst != -* ]] && ((failing > 0)); }; then
+        echo "$name: $check at the $corner corner has worst slack $worst and $failing failing endpoints"
+        return 1
+      fi
       timing+=("$worst/$tns/$failing")
     done
     power=$(awk '$1 == "Total" && NF >= 5 && $5 ~ /^[0-9.eE+-]+$/ { printf "%.2f", $5 * 1000; exit }' "$out/power_$corner.rpt")
     [[ -n $power ]] || { echo "$name: no power total at the $corner corner"; return 1; }
     powers+=("$power")
   done
-  printf '%-16s %-9s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s\n' \
-    "$name" "$stage" "$cells" "$macro_count" "$die" "$core" "$util" "${timing[@]}" "$unrouted" "$drc" "${powers[@]}"
+  local signoff=met
+  [[ $stage == final && $unrouted == 0 && $drc == 0 && "${timing[*]}" != *-* ]] || signoff=missed
+  printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %8s\n' \
+    "$name" "$stage" "$cells" "$macro_count" "$die" "$core" "$util" "${timing[@]}" "$unrouted" "$drc" \
+    "${powers[@]}" "$signoff"
+  [[ $signoff == met ]]
 }
 
-printf '%-16s %-9s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s\n' \
+printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %8s\n' \
   unit stage cells mac "die um" "core um" util% "setup slow" "hold slow" "setup fast" "hold fast" \
-  unrt drc "mW slow" "mW fast"
+  unrt drc "mW slow" "mW fast" sign-off
 echo "(slack: worst ns / total negative ns / failing endpoints)"
 status=0
 for work in "$@"; do

@@ -52,17 +52,19 @@ report_design_area
 # TIMING AND POWER
 foreach corner {slow fast} {
   foreach {check delay} {setup max hold min} {
-    set violators $::env(PNR_OUT)/${check}_violators_$corner.rpt
-    report_checks -corner $corner -path_delay $delay -group_path_count 1000000 \
-      -endpoint_path_count 1 -format end -slack_max 0 > $violators
+    set violators [open $::env(PNR_OUT)/${check}_violators_$corner.txt w]
     set failing 0
-    set file [open $violators]
-    while { [gets $file line] >= 0 } {
-      if { [string match "*VIOLATED*" $line] } {
+    foreach path_end [find_timing_paths -corner $corner -path_delay $delay \
+                        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set slack [get_property $path_end slack]
+      if { $slack < 0 } {
         incr failing
+        puts $violators [format "%.3f %s %s" $slack \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
       }
     }
-    close $file
+    close $violators
     report_checks -corner $corner -path_delay $delay -group_path_count 20 \
       -endpoint_path_count 1 -fields {slew cap fanout} -digits 3 \
       > $::env(PNR_OUT)/${check}_paths_$corner.rpt
