@@ -18,6 +18,10 @@ PNR_DIE_tev_recovery = 0 0 150 150
 PNR_DIE_tev_pattern_lane = 0 0 360 300
 PNR_DIE_tev_trig_log = 0 0 900 380
 PNR_DIE_tev_page_alloc = 0 0 800 520
+PNR_DIE_tev_desc_store = 0 0 900 480
+# Eight 2048 x 64 macros in two rows of four, with the arbiters in the channel between
+# the rows.
+PNR_DIE_tev_mem_arb = 0 0 3380 1580
 
 ifneq ($(PNR_DIE_$(DESIGN_NAME)),)
   export DIE_AREA = $(PNR_DIE_$(DESIGN_NAME))
