@@ -1,4 +1,4 @@
-# Post-route figures of the layout at the slow and fast corners, run by OpenROAD.
+# Figures of one unit's layout at the slow and fast corners, run by OpenROAD.
 define_corners slow fast
 foreach corner {slow fast} {
   foreach lib $::env(PNR_LIBS_[string toupper $corner]) {
@@ -15,6 +15,35 @@ if { $::env(PNR_SPEF) ne "" } {
 }
 set_propagated_clock [all_clocks]
 
+# CELLS AND NETS
+# Fill and decap cells are not counted. A signal net with two or more pins and no wire
+# is unrouted.
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macros
+  } elseif { [$master getType] ne "CORE_SPACER" && ![string match "*decap*" [$master getName]] } {
+    incr cells
+  }
+}
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts "PNR cells $cells macros $macros"
+puts "PNR unrouted $unrouted"
+
 # AREA
 puts "PNR die_area [ord::get_die_area]"
 puts "PNR core_area [ord::get_core_area]"
@@ -23,17 +52,22 @@ report_design_area
 # TIMING AND POWER
 foreach corner {slow fast} {
   foreach {check delay} {setup max hold min} {
-    set violators $::env(PNR_OUT)/${check}_violators_$corner.rpt
-    report_checks -corner $corner -path_delay $delay -group_path_count 1000000 \
-      -endpoint_path_count 1 -format end -slack_max 0 > $violators
+    set violators [open $::env(PNR_OUT)/${check}_violators_$corner.txt w]
     set failing 0
-    set file [open $violators]
-    while { [gets $file line] >= 0 } {
-      if { [string match "*VIOLATED*" $line] } {
+    foreach path_end [find_timing_paths -corner $corner -path_delay $delay \
+                        -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0] {
+      set slack [get_property $path_end slack]
+      if { $slack < 0 } {
         incr failing
+        puts $violators [format "%.3f %s %s" $slack \
+          [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]]]
       }
     }
-    close $file
+    close $violators
+    report_checks -corner $corner -path_delay $delay -group_path_count 20 \
+      -endpoint_path_count 1 -fields {slew cap fanout} -digits 3 \
+      > $::env(PNR_OUT)/${check}_paths_$corner.rpt
     puts [format "PNR %s %s worst_slack %.3f ns tns %.3f ns failing_endpoints %d" $corner $check \
       [sta::worst_slack -corner $corner -$delay] \
       [sta::total_negative_slack -corner $corner -$delay] \
