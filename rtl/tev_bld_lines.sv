@@ -111,9 +111,20 @@ module tev_bld_lines #(
 
   // A burst starts only with credits for all its lines, so its reads go out back to
   // back. A burst that ends a page also needs the next pointer and the return slot.
-  assign burst_start = link_busy_q && !in_burst && !flush &&
+  // A first read already offered stays on offer when a flush arrives.
+  logic offer_q;
+
+  assign burst_start = link_busy_q && !in_burst && (offer_q || (!flush &&
       ((32'(credits_used_q) + 32'(burst_len)) <= Cfg.ReadDataDepth) &&
-      (!burst_ends_page || (!free_valid_q && (page_last || (next_q == NextKnown))));
+      (!burst_ends_page || (!free_valid_q && (page_last || (next_q == NextKnown))))));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= burst_start && !rd_ready;
+    end
+  end
 
   // LINE READS
   logic rd_fire;
@@ -131,7 +142,7 @@ module tev_bld_lines #(
   // During a builder reset the rest of the chain is walked without reading lines.
   logic flush_step;
 
-  assign flush_step = flush && link_busy_q && !in_burst && !free_valid_q &&
+  assign flush_step = flush && link_busy_q && !in_burst && !offer_q && !free_valid_q &&
       (page_last || (next_q == NextKnown));
 
   // PAGE ADVANCE
