@@ -611,9 +611,9 @@ Flops
      - 98
    * - discard walk, line fetch position, close-line reads, packer sequence and
        port owners
-     - 301
-   * - builder total (120,300 um2 with 24 clock gates)
-     - 1,339
+     - 302
+   * - builder total (120,800 um2 with 24 clock gates)
+     - 1,340
    * - readout FIFO, 2 x 34 bits, and pointers
      - 72
    * - trailer state, word count, fragment CRC and mismatch mask
