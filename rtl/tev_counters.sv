@@ -249,7 +249,7 @@ module tev_counters #(
       end else if (clear) begin
         count <= '0;
       end else if (take && sweep_index == counter_index_t'(index)) begin
-        count <= Width'(count_increment[index]);
+        count <= count_increment[index] ? Width'(1) : '0;
       end else if (count_increment[index]) begin
         count <= count + 1'b1;
       end
@@ -334,10 +334,6 @@ module tev_counters #(
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
-
-  function automatic saturating_t saturated(saturating_t count, logic increment);
-    return (increment && count != SaturatingMax) ? count + 1'b1 : count;
-  endfunction
 
   logic pending_empty;
 

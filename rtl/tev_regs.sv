@@ -473,13 +473,13 @@ module tev_regs #(
       RegSnapStatus: read_data = DataWidth'({snapshot_frozen, snapshot_valid});
       RegViolCount: begin
         if (offset != offset_t'(VIOL_NONE) && offset <= offset_t'(VIOL_BAD_TYPE)) begin
-          read_data = DataWidth'(count_read_value);
+          read_data = count_read_value;
         end
       end
       RegLinkCap: read_data = DataWidth'(ctl.cap[link_index]);
       RegBcOffset: read_data = DataWidth'(ctl.bc_offset[link_index]);
       RegInjCtrl: read_data = DataWidth'(ctl.inj[link_index]);
-      RegLinkErr: read_data = DataWidth'(count_read_value);
+      RegLinkErr: read_data = count_read_value;
       default: read_data = '0;
     endcase
   end
