@@ -1005,6 +1005,17 @@ module tb_regs;
       end
     end
 
+    // The lock is judged in the setup phase with RUN_EN of that cycle and the one
+    // before, so a locked write right behind the write that stops the run is refused
+    // and the next one is taken.
+    @(negedge clk);
+    stat.run_idle = 1'b1;
+    write_expect(RegCtrl, 1, 1'b0);
+    write_expect(RegCtrl, 0, 1'b0);
+    write_expect(RegOrbitLen, 100, 1'b1);
+    write_expect(RegOrbitLen, 200, 1'b0);
+    read_expect(RegOrbitLen, 200);
+
     // run configuration stays writable while running
     @(negedge clk);
     stat.run_idle = 1'b0;
