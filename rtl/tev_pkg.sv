@@ -59,6 +59,8 @@ package tev_pkg;
       (TevCfgDefault.MaxCapWords + WordsPerLine + WordsPerPage - 1) / WordsPerPage;
   localparam int unsigned ClaimWidth = $clog2(PagesPerSecMax + 1);
   localparam int unsigned PageCountWidth = $clog2(TevCfgDefault.NumPages + 1);
+  localparam int unsigned SecFlagsWidth = 8;
+  localparam int unsigned CrcWidth = 32;
   localparam int unsigned TimeWidth = 16;  // bunch-strobe time stamps and windows
   localparam int unsigned MaxSlots = TevCfgDefault.NumSlots;
 
@@ -78,7 +80,7 @@ package tev_pkg;
   typedef logic [31:0] orbit_cnt_t;
   typedef logic [99:0] class_mask_t;
   typedef logic [3:0] cluster_t;
-  typedef logic [31:0] crc_t;
+  typedef logic [CrcWidth-1:0] crc_t;
   typedef logic [TimeWidth-1:0] bunch_time_t;
 
   // LINK WORDS
@@ -109,7 +111,7 @@ package tev_pkg;
     FLAG_RESET       = 7
   } sec_flag_e;
 
-  typedef logic [7:0] sec_flags_t;
+  typedef logic [SecFlagsWidth-1:0] sec_flags_t;
 
   // Per-link error pulses, one bit each, counted by the register file.
   typedef enum int unsigned {
@@ -240,11 +242,13 @@ package tev_pkg;
   } sec_close_t;
 
   // Line 0 of the first page of a section with data
+  localparam int unsigned CloseZeroWidth = LineWidth - SecFlagsWidth - SecLenWidth - CrcWidth;
+
   typedef struct packed {
-    logic [LineWidth-$bits(sec_flags_t)-SecLenWidth-$bits(crc_t)-1:0] zero;
-    sec_flags_t                                                       flags;
-    sec_len_t                                                         len;
-    crc_t                                                             crc;
+    logic [CloseZeroWidth-1:0] zero;
+    sec_flags_t                flags;
+    sec_len_t                  len;
+    crc_t                      crc;
   } close_line_t;
 
   // Pages claimed for a link with the given cap: its payload and the close line
