@@ -84,6 +84,7 @@ module tev_link_store #(
   logic                           assembly_push;
   logic                           assembly_take;  // the word goes into lane 0 of a new line
   line_entry_t                    assembly_line;
+  close_line_t                    close_fields;
   line_data_t                     close_line;
   logic                           fifo_in_ready;
 
@@ -93,9 +94,11 @@ module tev_link_store #(
       (assembly_close || (!word_hold && !word_drop));
   assign assembly_take = word_valid && (assembly_count == '0 || assembly_push);
 
-  assign close_line = line_data_t'(close_line_t
-'{zero: '0, flags: data_flags, len: data_len, crc: data_crc}
-      );
+  assign close_fields.zero = '0;
+  assign close_fields.flags = data_flags;
+  assign close_fields.len = data_len;
+  assign close_fields.crc = data_crc;
+  assign close_line = line_data_t'(close_fields);
 
   // Unused lanes of a partial line are sent as zero.
   always_comb begin
