@@ -671,10 +671,11 @@ macro in the setup phase, reaches only the macro port and a few sweep flops and 
 the pending counts.
 
 An APB read of a counter has the port first. It delays the sweep read that it meets,
-and a sweep write that it meets is done again from a new read. With at most one APB
-read in three cycles every word is swept at least once in 3 x 119 + 3 = 360 cycles,
-which an assertion checks in every simulation. Each pending count is sized for the
-worst rate of its own event over those 360 cycles:
+and a sweep write that it meets is done again from a new read. APB reads come at most
+one in three cycles. Reads four cycles apart can meet every sweep write, and then a
+word takes four cycles, so every word is swept at least once in 4 x 119 + 4 = 480
+cycles, which an assertion checks in every simulation. Each pending count is sized
+for the worst rate of its own event over those 480 cycles:
 
 .. list-table:: Pending counts of ``tev_counters``
    :header-rows: 1
@@ -682,23 +683,23 @@ worst rate of its own event over those 360 cycles:
    * - counters
      - number
      - worst rate
-     - increments in 360 cycles
+     - increments in 480 cycles
      - bits
    * - ``LINK_ERR`` stray words and code-error words
      - 24
      - one a cycle
-     - 360
+     - 480
      - 9
    * - ``VIOL_COUNT`` codes 1 to 13
      - 13
      - one a cycle (one log entry a cycle)
-     - 360
+     - 480
      - 9
    * - ``LINK_ERR`` sections, truncated, timeout, missing, no END, header bunch
        mismatch
      - 72
      - one per event and link
-     - 188
+     - 248
      - 8
    * - upper halves of the 32-bit counters
      - 10
@@ -707,13 +708,13 @@ worst rate of its own event over those 360 cycles:
      - 1
 
 A link counts each per-close event at most once per event. At most eight events are
-in flight when a 360-cycle window opens, and every later event that a link closes in
+in flight when a 480-cycle window opens, and every later event that a link closes in
 the window needs its L0 and its L1A message in it, at one message a cycle. So a link
-closes at most 8 + 180 = 188 events in the window, which holds for the
-back-to-back closes of a dead link too. An assertion checks every pending count for
-overflow. The unit test ``regs_link_stress`` drives the per-close events at this worst
-rate (eight back to back, then one every other cycle) while reading counters back to
-back.
+closes at most 8 + 240 = 248 events in the window, which holds for the back-to-back
+closes of a dead link too. An assertion checks every pending count for overflow. The
+unit test ``regs_link_stress`` drives the per-close events at this worst rate (eight
+back to back, then one every other cycle) while reading counters three and four
+cycles apart.
 
 The violation code leaves the decision logic of the trigger receiver late in the
 cycle, so it is registered once before the pending counts, and a read adds a

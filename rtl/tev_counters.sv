@@ -125,12 +125,14 @@ module tev_counters #(
   // An APB read takes the RAM port in its setup phase and has priority. A read that
   // meets the sweep read delays it, and one that meets the sweep write makes the
   // sweep read its word again. The pending counts are taken in a cycle chosen by
-  // flops alone, so the APB decode does not reach them. With at most one APB read in
-  // three cycles a sweep visits every index within 3 * 119 + 3 = 360 cycles. An event
-  // that can come in every cycle (stray word, code-error word, violation) needs 9
-  // bits. An event that comes once per event and link (the other link counters) comes
-  // at most 8 + 360 / 2 = 188 times in that window: eight events in flight, and one
-  // L0 and one L1A message for every later one.
+  // flops alone, so the APB decode does not reach them. APB reads come at most one
+  // in three cycles. When every one meets a sweep write, as reads four cycles apart
+  // can, an index takes four cycles, so the sweep visits every index within
+  // 4 * 119 + 4 = 480 cycles. An event that can come in every cycle (stray word,
+  // code-error word, violation) needs 9 bits. An event that comes once per event and
+  // link (the other link counters) comes at most 8 + 480 / 2 = 248 times in that
+  // window: eight events in flight, and one L0 and one L1A message for every later
+  // one.
   localparam int unsigned WordPendingWidth = 9;
   localparam int unsigned ClosePendingWidth = 8;
   localparam int unsigned RamWords = 256;
@@ -355,7 +357,7 @@ module tev_counters #(
   assert property (!(read_answer && sweep_write))
   else $error("tev_counters: sweep write in the cycle of a read answer");
 
-  // The pending counts are sized for a sweep of at most 3 * NumSwept + 3 cycles.
+  // The pending counts are sized for a sweep of at most 4 * NumSwept + 4 cycles.
   int unsigned sweep_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -368,8 +370,8 @@ module tev_counters #(
     end
   end
 
-  assert property (sweep_cycles <= 3 * NumSwept + 3)
-  else $error("tev_counters: sweep longer than %0d cycles", 3 * NumSwept + 3);
+  assert property (sweep_cycles <= 4 * NumSwept + 4)
+  else $error("tev_counters: sweep longer than %0d cycles", 4 * NumSwept + 4);
 
   assert property (sweep_write |-> taken)
   else $error("tev_counters: sweep write before its pending count was taken");

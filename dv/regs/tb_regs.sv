@@ -1635,6 +1635,9 @@ module tb_regs;
       if (round % 1500 == 700) write_expect(RegCmd, CmdCounterClear, 1'b0);
       apb_transfer(1'b0, link_err_addr($urandom_range(NumLinks - 1), $urandom_range(7)), 0, 4'b0000,
                    read_data, error);
+      // Reads four cycles apart in the middle rounds meet every sweep write, the
+      // longest sweep.
+      if (round >= 2000 && round < 4000) idle(1);
     end
   endtask
 
