@@ -370,6 +370,7 @@ endtask
 
 task automatic test_link_double_advance();
   boot();
+  set_all_caps(FirstPageWords);  // one page of claim a link, so all six events fit
   start_run();
   for (int gap = 0; gap < 4; gap++) advance_round(gap);
   for (int link = 1; link <= 3; link++) begin
@@ -419,6 +420,7 @@ endtask
 task automatic test_link_dead_overdue();
   logic [31:0] value;
   boot();
+  set_all_caps(FirstPageWords);  // one page of claim a link, so all eight events fit
   apb_write(RegLinkTimeout, 100);
   start_run();
   link_set_dead(3, 1);
