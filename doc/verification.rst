@@ -315,8 +315,25 @@ The timing and the points settled in the specification are tested as follows:
 What was run
 ------------
 
-The last complete run is that of ``.ci/run`` on a fresh clone of the present RTL
-(see the README for its times). ``make coverage`` ran every test of
+The close line was run at the top level on a merge of the link store, builder,
+descriptor store and register branches as they stood (the expected-event branch did
+not merge cleanly with the link branch and was left out), built once with the flags of
+``dv/run.sh``. In that build an assertion of ``tev_counters`` (``sweep longer than 360
+cycles``) stops 60 of the 82 top-level tests, most within their first few thousand cycles.
+All 82 were run once that way, and the 60 again with
+``+verilator+error+limit+1000000`` so that they run past it, with every other
+assertion failure still reported in the log (there was none). In that second run 55
+passed. ``top_random_errors_2`` and ``top_probe_halt_clear_edge`` found ``busy`` high
+where the specification allows only low, ``top_link_timeout_zero`` found a header
+taken for an event past its deadline, and ``top_link_dead_overdue`` and
+``top_link_double_advance`` failed their own hand-computed counts because only four
+events of the default claim fit, which the tests then corrected and were not run
+again. The targets measured in that build: readout utilization 99.98 %, page
+efficiency 89.46 %. ``top_target_dead_time`` had not finished when this was written.
+The runs below are of the RTL before the close line.
+
+Before the close line, the last complete run was that of ``.ci/run`` on a fresh
+clone of the RTL of that time (see the README for its times). ``make coverage`` ran every test of
 ``dv/*/tests.list`` (220, of which 73 top-level) and all of them passed, with the
 busy check on in every top-level test, and measured the three targets again with the
 same figures as below (3.53 %, 99.90 %, 89.98 %). The runs below came before it and
