@@ -49,7 +49,9 @@ broken=0
 
 # RUN
 # The sources are copied first, so edits made to the tree during a long run can
-# not shift the line numbers of the annotation.
+# not shift the line numbers of the annotation. The top-level testbench takes over
+# 15 minutes of CPU time to compile with coverage, and over 20 minutes of wall time
+# on a loaded machine, so builds get an hour here.
 status=0
 if ((rerun)); then
   rm -rf "$source" "$data" "$out/annotate" "$out"/*.dat
@@ -58,6 +60,7 @@ if ((rerun)); then
   (
     cd "$source"
     BUILD_DIR=$out COVERAGE_DIR=$data TEST_TIMEOUT=${TEST_TIMEOUT:-1800} \
+      BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600} \
       VERILATOR_EXTRA_FLAGS='--coverage-line --coverage-user dv/coverage.vlt' \
       dv/run.sh -k "$regex" -j "$jobs"
   ) | tee "$out/run.txt" || status=$?
