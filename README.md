@@ -62,20 +62,26 @@ needs when they are missing (ccache among them), and runs `make lint`,
 prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
-120 minutes on a two-core machine. `.ci/run` on a fresh clone of this revision, on
-the 8-core build machine with no other load, passed in 37 minutes wall and 106.7
-core-minutes of CPU time, over that limit:
+120 minutes on a two-core machine. `.ci/run` on a fresh clone of the previous
+revision took 106.7 core-minutes on the quiet 8-core build machine. The targets
+changed since were measured one at a time on the same machine while other builds
+loaded it (load average 14 to 20), with the CPU accounting of `.ci/run` (bash
+`times`), so these figures are high and no complete `.ci/run` has been run on this
+revision yet. The `tb_top` build ran past the 20-minute build limit of `dv/run.sh`
+in both full coverage runs under that load, so `make coverage` now gives its builds
+an hour and the top-level tests were not timed:
 
-| target | wall time | CPU time |
+| target | CPU time, previous revision (quiet) | CPU time, this revision (measured under load) |
 | --- | --- | --- |
-| `make lint` | 13 s | 0.2 core-minutes |
-| `make coverage` | 18 minutes | 53.8 core-minutes (220 tests) |
-| `make elab` | 11 s | 0.2 core-minutes |
-| `make formal` | 4 minutes | 4.1 core-minutes |
-| `make mutants-ci` | 15 minutes | 48.4 core-minutes (35 rows, every named test also run once without a mutant, and the eqy proofs of M077 and M097) |
+| `make lint` | 0.2 core-minutes | not measured again (unchanged) |
+| `make coverage` | 53.8 core-minutes (220 tests) | unit testbenches and their 147 tests 16.5 core-minutes (20.0 for the previous revision under the same load, `dv/coverage.sh -j 2`), `tb_top` build 21.7 core-minutes (`dv/run.sh -b`), 73 top-level tests not measured |
+| `make elab` | 0.2 core-minutes | not measured again (unchanged) |
+| `make formal` | 4.1 core-minutes | not measured again (unchanged) |
+| `make mutants-ci` | 48.4 core-minutes | 32.8 core-minutes in 38 minutes (`mut/run.sh -e 4 -p -j 1`, 35 rows: 33 killed, 2 equivalent) |
 
 CI runs every fourth row of the mutant table (35 of 140) and `make mutants` runs all
-of them.
+of them. The CI share takes the eqy proofs of its rows marked `equivalent (proved)`
+(M077 and M097) as given, and `make mutants` runs every proof again.
 
 ## Features
 
