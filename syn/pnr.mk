@@ -39,4 +39,12 @@ export GPL_TIMING_DRIVEN = 1
 export GPL_ROUTABILITY_DRIVEN = 1
 
 # ROUTING
+# In the page allocator the global router's incremental update after the post-route
+# repair stopped on congestion, although the first global route used 5 % of the
+# resources without overflow. That unit keeps the repairs of placement and clock tree
+# and skips the one after global routing.
+PNR_SKIP_ROUTE_REPAIR = tev_page_alloc
+ifneq ($(filter $(DESIGN_NAME),$(PNR_SKIP_ROUTE_REPAIR)),)
+  export SKIP_INCREMENTAL_REPAIR = 1
+endif
 export USE_FILL = 0
