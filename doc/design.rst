@@ -875,8 +875,53 @@ removal checks are timed. The only timing exception is at ``tev_top``, where
 Layout per unit
 ~~~~~~~~~~~~~~~
 
-A unit without macros is sized by utilization (40 %). A unit with macros is given a
-die from the sizes of its macros, because the 64-bit macros are 784 um wide. The core
-is 20 um inside the die for the power ring, every macro has a 20 um halo, and
-placement is timing-driven at a density of 0.60.
+A unit without macros is sized by utilization (40 %). A unit with macros, and the
+recovery controller, which is too small for the 100 um core that the power ring
+needs, are given a die in ``syn/pnr.mk``. The core is 20 um inside the die for the
+ring, every macro has a 20 um halo, and placement is timing-driven at a density of
+0.60. The macro placer puts the eight banks of ``tev_mem_arb`` in two rows of four
+with their pins towards a channel of 240 um between the rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - macros
+     - die (um)
+   * - ``tev_link_rx``
+     - none
+     - from utilization
+   * - ``tev_pattern_lane``
+     - one 256 x 16
+     - 360 x 300
+   * - ``tev_mem_arb``
+     - eight 2048 x 64
+     - 3,380 x 1,580
+   * - ``tev_page_alloc``
+     - 512 x 16 single-port, 512 x 16 two-port
+     - 800 x 520
+   * - ``tev_desc_store``
+     - three 64 x 64
+     - 900 x 480
+   * - ``tev_builder``
+     - none
+     - from utilization
+   * - ``tev_rdo``
+     - none
+     - from utilization
+   * - ``tev_ctrl``
+     - none
+     - from utilization
+   * - ``tev_regs``
+     - one 256 x 16 (counters)
+     - from utilization
+   * - ``tev_trig_log``
+     - one 256 x 64
+     - 900 x 380
+   * - ``tev_recovery``
+     - none
+     - 150 x 150
+
+The results are in the README with ``make pnr``. The failing paths of a unit are
+listed with their start points and slack in ``build/pnr/UNIT/pnr_report_final``.
 
