@@ -778,9 +778,9 @@ with their 1 ns hold time under an ideal clock, which clock-tree synthesis and h
 repair remove. They were measured with an earlier port budget (30 % of the period
 for every input and output, 0.5 ns minimum), not with the one of Layout below.
 
-A layout of the whole block (about 180,000 cells on a 3.7 mm die) got through clock-
-tree synthesis, where hold was met at both corners and the slow corner missed setup
-by up to 1.57 ns on 266 endpoints in four groups: the read capture of
+A layout of the whole block (about 180,000 cells on a 3.7 mm die) got through
+clock-tree synthesis, where hold was met at both corners and the slow corner missed
+setup by up to 1.57 ns on 266 endpoints in four groups: the read capture of
 ``tev_mem_arb`` behind the bank read multiplexer, the clock-gate enables of the
 links, the APB response and the pending counts of ``tev_counters``. Its global
 routing stopped on local congestion around the descriptor-store read bus. The block
@@ -811,8 +811,10 @@ rest of the block.
 A unit signs off when every net is routed, the detailed router leaves no DRC
 violation, and no setup or hold slack is negative at the slow (1.08 V, 125 C) or the
 fast corner (1.32 V, -40 C, macros at -55 C) after routing, with the parasitics that
-the flow extracts. ``syn/pnr_report.sh`` prints one row per unit with these figures.
-A path that fails is fixed in the RTL, never by a slower clock or a looser budget.
+the flow extracts. ``syn/pnr_report.sh`` prints one row per unit with these figures,
+the cell count, die, core and utilization, and the power that OpenROAD estimates
+with its default switching activity (no activity from simulation). A path that fails
+is fixed in the RTL, never by a slower clock or a looser budget.
 
 Port budget
 ~~~~~~~~~~~
