@@ -1056,9 +1056,9 @@ with their 1 ns hold time under an ideal clock, which clock-tree synthesis and h
 repair remove. They were measured with an earlier port budget (30 % of the period
 for every input and output, 0.5 ns minimum), not with the one of Layout below.
 
-A layout of the whole block (about 180,000 cells on a 3.7 mm die) got through clock-
-tree synthesis, where hold was met at both corners and the slow corner missed setup
-by up to 1.57 ns on 266 endpoints in four groups: the read capture of
+A layout of the whole block (about 180,000 cells on a 3.7 mm die) got through
+clock-tree synthesis, where hold was met at both corners and the slow corner missed
+setup by up to 1.57 ns on 266 endpoints in four groups: the read capture of
 ``tev_mem_arb`` behind the bank read multiplexer, the clock-gate enables of the
 links, the APB response and the pending counts of ``tev_counters``. Its global
 routing stopped on local congestion around the descriptor-store read bus. The block
@@ -1089,8 +1089,10 @@ rest of the block.
 A unit signs off when every net is routed, the detailed router leaves no DRC
 violation, and no setup or hold slack is negative at the slow (1.08 V, 125 C) or the
 fast corner (1.32 V, -40 C, macros at -55 C) after routing, with the parasitics that
-the flow extracts. ``syn/pnr_report.sh`` prints one row per unit with these figures.
-A path that fails is fixed in the RTL, never by a slower clock or a looser budget.
+the flow extracts. ``syn/pnr_report.sh`` prints one row per unit with these figures,
+the cell count, die, core and utilization, and the power that OpenROAD estimates
+with its default switching activity (no activity from simulation). A path that fails
+is fixed in the RTL, never by a slower clock or a looser budget.
 
 Port budget
 ~~~~~~~~~~~
@@ -1153,8 +1155,53 @@ removal checks are timed. The only timing exception is at ``tev_top``, where
 Layout per unit
 ~~~~~~~~~~~~~~~
 
-A unit without macros is sized by utilization (40 %). A unit with macros is given a
-die from the sizes of its macros, because the 64-bit macros are 784 um wide. The core
-is 20 um inside the die for the power ring, every macro has a 20 um halo, and
-placement is timing-driven at a density of 0.60.
+A unit without macros is sized by utilization (40 %). A unit with macros, and the
+recovery controller, which is too small for the 100 um core that the power ring
+needs, are given a die in ``syn/pnr.mk``. The core is 20 um inside the die for the
+ring, every macro has a 20 um halo, and placement is timing-driven at a density of
+0.60. The macro placer puts the eight banks of ``tev_mem_arb`` in two rows of four
+with their pins towards a channel of 240 um between the rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - macros
+     - die (um)
+   * - ``tev_link_rx``
+     - none
+     - from utilization
+   * - ``tev_pattern_lane``
+     - one 256 x 16
+     - 360 x 300
+   * - ``tev_mem_arb``
+     - eight 2048 x 64
+     - 3,380 x 1,580
+   * - ``tev_page_alloc``
+     - 512 x 16 single-port, 512 x 16 two-port
+     - 800 x 520
+   * - ``tev_desc_store``
+     - three 64 x 64
+     - 900 x 480
+   * - ``tev_builder``
+     - none
+     - from utilization
+   * - ``tev_rdo``
+     - none
+     - from utilization
+   * - ``tev_ctrl``
+     - none
+     - from utilization
+   * - ``tev_regs``
+     - one 256 x 16 (counters)
+     - from utilization
+   * - ``tev_trig_log``
+     - one 256 x 64
+     - 900 x 380
+   * - ``tev_recovery``
+     - none
+     - 150 x 150
+
+The results are in the README with ``make pnr``. The failing paths of a unit are
+listed with their start points and slack in ``build/pnr/UNIT/pnr_report_final``.
 
