@@ -141,6 +141,7 @@ module fv_ctrl
   logic        [ SlotWidth:0] free_slots;
   avail_t                     avail_pages;
   link_exp_t   [NumLinks-1:0] link_exp;
+  link_pos_t   [NumLinks-1:0] link_pos;
   logic        [NumLinks-1:0] link_adv;
   logic        [NumLinks-1:0] sec_done_valid;
   sec_done_t   [NumLinks-1:0] sec_done;
@@ -178,19 +179,39 @@ module fv_ctrl
   spare_count_t [NumLinks-1:0] owed;
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
-    claim_t    claim;
-    claim_t    used_next;
-    sec_done_t close_now;
+    claim_t                   claim;
+    claim_t                   used_next;
+    sec_done_t                close_now;
+    logic      [IndexWidth:0] at;  // queue position of the expected event
+    logic                     exp_valid;
+    slot_t                    exp_slot;
 
-    assign claim = link_exp[link].enabled ? link_claim[link] : '0;
-    assign consume[link] = PageTraffic && consume_pick[link] && fill_done && link_exp[link].valid &&
+    // The link keeps its own queue position and asks for no copy.
+    assign exp_valid = queue_pos_t'(at) != link_exp[link].tail;
+    assign exp_slot  = link_exp[link].slots[at[IndexWidth-1:0]];
+
+    always_comb begin
+      link_pos[link]     = '0;
+      link_pos[link].pos = queue_pos_t'(at);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        at <= '0;
+      end else if (link_adv[link]) begin
+        at <= at + 1'b1;
+      end
+    end
+
+    assign claim = link_exp[link].enabled[exp_slot] ? link_claim[link] : '0;
+    assign consume[link] = PageTraffic && consume_pick[link] && fill_done && exp_valid &&
         !close_wait[link] && used[link] < claim && owed[link] < spare_count_t'(Cfg.SparePages);
     assign used_next = used[link] + claim_t'(consume[link]);
-    assign link_adv[link] = adv_pick[link] && link_exp[link].valid && !close_wait[link];
+    assign link_adv[link] = adv_pick[link] && exp_valid && !close_wait[link];
 
     always_comb begin
       close_now              = '0;
-      close_now.slot         = link_exp[link].slot;
+      close_now.slot         = exp_slot;
       close_now.claim_return = claim - used_next;
     end
 
@@ -307,10 +328,12 @@ module fv_ctrl
   // The properties and their shadow state are those bound into the units in
   // simulation. Each proof keeps only its own group of them.
   link_exp_t link_exp_array[NumLinks];
+  link_pos_t link_pos_array[NumLinks];
   sec_done_t sec_done_array[NumLinks];
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_array
     assign link_exp_array[link] = link_exp[link];
+    assign link_pos_array[link] = link_pos[link];
     assign sec_done_array[link] = sec_done[link];
   end
 
@@ -319,6 +342,7 @@ module fv_ctrl
       .BuilderBound(BuilderBound)
   ) u_ctrl_check (
       .link_exp(link_exp_array),
+      .link_pos(link_pos_array),
       .sec_done(sec_done_array),
       .*
   );

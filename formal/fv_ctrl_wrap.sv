@@ -18,7 +18,7 @@ module fv_ctrl_wrap
     output logic        [     SlotWidth:0] free_slots,
     output logic        [PageCountWidth:0] avail_pages,
     output link_exp_t   [    NumLinks-1:0] link_exp,
-    input  logic        [    NumLinks-1:0] link_adv,
+    input  link_pos_t   [    NumLinks-1:0] link_pos,
     input  logic        [    NumLinks-1:0] sec_done_valid,
     input  sec_done_t   [    NumLinks-1:0] sec_done,
     input  logic                           trig_wr_ready,
@@ -50,10 +50,12 @@ module fv_ctrl_wrap
   // is read in a second pass with its own.
 
   link_exp_t link_exp_array[NumLinks];
+  link_pos_t link_pos_array[NumLinks];
   sec_done_t sec_done_array[NumLinks];
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     assign link_exp[link]       = link_exp_array[link];
+    assign link_pos_array[link] = link_pos[link];
     assign sec_done_array[link] = sec_done[link];
   end
 
@@ -70,6 +72,7 @@ module fv_ctrl_wrap
       .slot_fsm     (),
       .events       (),
       .link_exp     (link_exp_array),
+      .link_pos     (link_pos_array),
       .sec_done     (sec_done_array),
       .trig_wr_valid(),
       .trig_wr      (),

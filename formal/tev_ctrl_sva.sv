@@ -2,6 +2,7 @@
 module tev_ctrl_sva #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type link_pos_t = tev_pkg::link_pos_t,
     parameter type sec_done_t = tev_pkg::sec_done_t,
     parameter type bld_cmd_t = tev_pkg::bld_cmd_t,
     parameter type bld_ack_t = tev_pkg::bld_ack_t,
@@ -15,7 +16,7 @@ module tev_ctrl_sva #(
     /* verilator lint_off UNUSEDSIGNAL */
     input tev_pkg::tev_ctl_t                        ctl,
     input link_exp_t                                link_exp      [Cfg.NumLinks],
-    input logic              [    Cfg.NumLinks-1:0] link_adv,
+    input link_pos_t                                link_pos      [Cfg.NumLinks],
     input logic              [    Cfg.NumLinks-1:0] sec_done_valid,
     input sec_done_t                                sec_done      [Cfg.NumLinks],
     input logic                                     cmd_valid,
@@ -69,27 +70,31 @@ module tev_ctrl_sva #(
   seq_t                                    l1a_count;
   seq_t                                    cmd_count;
   seq_t       [NumLinks-1:0]               link_seq;
+  queue_pos_t [NumLinks-1:0]               link_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      link_en_q <= '0;
-      occupied  <= '0;
-      acquired  <= '0;
-      queued    <= '0;
-      decided   <= '0;
-      rejected  <= '0;
-      l1a_seq   <= '0;
-      closed    <= '0;
-      mask      <= '0;
-      l1a_count <= '0;
-      cmd_count <= '0;
-      link_seq  <= '0;
+      link_en_q  <= '0;
+      occupied   <= '0;
+      acquired   <= '0;
+      queued     <= '0;
+      decided    <= '0;
+      rejected   <= '0;
+      l1a_seq    <= '0;
+      closed     <= '0;
+      mask       <= '0;
+      l1a_count  <= '0;
+      cmd_count  <= '0;
+      link_seq   <= '0;
+      link_pos_q <= '0;
     end else begin
       link_en_q <= ctl.link_en;
       l1a_count <= l1a_count + seq_t'(l1_accept);
       cmd_count <= cmd_count + seq_t'(cmd_take);
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        link_seq[link] <= link_seq[link] + seq_t'(link_adv[link]);
+        // a link moves one queue position when it closes its expected event
+        link_seq[link]   <= link_seq[link] + seq_t'(link_pos[link].pos != link_pos_q[link]);
+        link_pos_q[link] <= link_pos[link].pos;
       end
       for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         if (l1_drop[slot] || (ack_valid && ack.slot == slot_t'(slot))) begin
@@ -245,14 +250,17 @@ module tev_ctrl_sva #(
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     logic  expected_valid;
     slot_t expected_slot;
+    seq_t  link_seq_now;  // counts the close of the cycle before
 
-    assign expected_valid = link_exp[link].valid;
-    assign expected_slot  = link_exp[link].slot;
+    assign link_seq_now   = link_seq[link] + seq_t'(link_pos[link].pos != link_pos_q[link]);
+
+    assign expected_valid = link_pos[link].pos != link_exp[link].tail;
+    assign expected_slot  = link_exp[link].slots[link_pos[link].pos[$clog2(NumSlots)-1:0]];
 
     link_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         !expected_valid || (32'(expected_slot) < NumSlots && occupied[expected_slot] &&
-                            l1a_seq[expected_slot] == link_seq[link]))
+                            l1a_seq[expected_slot] == link_seq_now))
     else $error("tev_ctrl_sva: link %0d expects slot %0d out of L1A order", link, expected_slot);
   end
 

@@ -3,6 +3,7 @@ module tev_mec #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type trig_msg_t = tev_pkg::trig_msg_t,
     parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type link_pos_t = tev_pkg::link_pos_t,
     parameter type sec_done_t = tev_pkg::sec_done_t,
     parameter type trig_wr_t = tev_pkg::trig_wr_t,
     parameter type bld_cmd_t = tev_pkg::bld_cmd_t,
@@ -46,7 +47,7 @@ module tev_mec #(
     output tev_pkg::slot_fsm_t slot_fsm,
     // links
     output link_exp_t link_exp[NumLinks],
-    input logic [NumLinks-1:0] link_adv,
+    input link_pos_t link_pos[NumLinks],
     input logic [NumLinks-1:0] sec_done_valid,
     input sec_done_t sec_done[NumLinks],
     // descriptor store
@@ -103,7 +104,6 @@ module tev_mec #(
   index_t                      queue                              [NumSlots];
   ptr_t                        head;
   ptr_t                        tail;
-  ptr_t                        link_ptr                           [NumLinks];
   slot_t                       head_slot;
   logic                        queue_empty;
 
@@ -259,20 +259,12 @@ module tev_mec #(
     if (!rst_n) begin
       head <= '0;
       tail <= '0;
-      for (int unsigned l = 0; l < NumLinks; l++) begin
-        link_ptr[l] <= '0;
-      end
     end else begin
       if (l1_accept) begin
         tail <= tail + 1'b1;
       end
       if (cmd_take) begin
         head <= head + 1'b1;
-      end
-      for (int unsigned l = 0; l < NumLinks; l++) begin
-        if (link_adv[l]) begin
-          link_ptr[l] <= link_ptr[l] + 1'b1;
-        end
       end
     end
   end
@@ -284,62 +276,148 @@ module tev_mec #(
   end
 
   // EXPECTED EVENTS
-  // Selections are one-hot AND-OR terms, which map to AOI cells at less than half
-  // the area of binary multiplexer trees. The next queue position is the current
-  // one rotated by one.
+  // The links select their slot and its state from the queue and per-slot vectors
+  // themselves. Each cycle one event goes out for the links to copy: the event of
+  // an L1 accept, which a link at the tail needs at once, or else the next event
+  // in rotation that a link asks for. The event on the bus is not asked for again.
   typedef logic [NumSlots-1:0] onehot_t;
 
-  function automatic onehot_t decode(index_t index);
-    onehot_t bits;
-    bits = '0;
-    bits[index] = 1'b1;
-    return bits;
-  endfunction
+  ptr_t     link_at                                         [NumLinks];
+  logic     push;  // a link needs the event of an L1 accept
+  logic     push_now;
+  onehot_t  wanted;
+  onehot_t  on_bus;
+  onehot_t  pick;
+  index_t   pick_index;
+  index_t   rotation;
+  ptr_t     load_pos;
+  logic     load_valid;
+  evt_cnt_t load_evt;
+  bc_cnt_t  load_bc;
 
-  function automatic index_t queue_at(onehot_t position);
-    index_t found;
-    found = '0;
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      found = found | (queue[i] & {IndexWidth{position[i]}});
+  // A link closes an event outside its mask or past its deadline without reading
+  // its copy, one such event a cycle. While its expected event is one of them, the
+  // link is sent the event two positions ahead, which is the event after its
+  // expected one by the time it arrives, and not the event after the expected one
+  // if that closes the same way. The event of an L1 accept goes out at once only if
+  // a link is at the tail or one event behind it, and is otherwise asked for later
+  // like any other.
+  always_comb begin
+    wanted = '0;
+    push   = 1'b0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      ptr_t   next_at;
+      ptr_t   ahead_at;
+      logic   at_queued;
+      logic   next_queued;
+      index_t at_slot;
+      index_t next_slot;
+      logic   at_skip;
+      logic   next_skip;
+      link_at[l]  = ptr_t'(link_pos[l].pos);
+      next_at     = link_at[l] + 1'b1;
+      ahead_at    = link_at[l] + ptr_t'(2);
+      at_queued   = link_at[l] != tail;
+      next_queued = at_queued && next_at != tail;
+      at_slot     = queue[link_at[l][IndexWidth-1:0]];
+      next_slot   = queue[next_at[IndexWidth-1:0]];
+      at_skip     = !link_mask[at_slot][l] || link_late[at_slot];
+      next_skip   = !link_mask[next_slot][l] || link_late[next_slot];
+      if (!at_queued || (link_pos[l].need_next && !next_queued)) begin
+        push = 1'b1;
+      end
+      if (link_pos[l].need_exp && at_queued && !at_skip) begin
+        wanted[link_at[l][IndexWidth-1:0]] = 1'b1;
+      end
+      if (link_pos[l].need_next && next_queued && !(at_skip && next_skip)) begin
+        wanted[next_at[IndexWidth-1:0]] = 1'b1;
+      end
+      if (at_skip && next_queued && ahead_at != tail) begin
+        wanted[ahead_at[IndexWidth-1:0]] = 1'b1;
+      end
     end
-    return found;
-  endfunction
+  end
+
+  assign on_bus = load_valid ? onehot_t'(1) << load_pos[IndexWidth-1:0] : '0;
+
+  // first wanted index at or after the rotation point
+  always_comb begin
+    onehot_t candidates;
+    logic    found;
+    candidates = wanted & ~on_bus;
+    pick       = '0;
+    pick_index = '0;
+    found      = 1'b0;
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      index_t index;
+      index = rotation + index_t'(i);
+      if (!found && candidates[index]) begin
+        found       = 1'b1;
+        pick[index] = 1'b1;
+        pick_index  = index;
+      end
+    end
+  end
+
+  // The slot of the event loaded next, and its position: an index behind the head
+  // index belongs to the next turn of the position counter.
+  ptr_t    next_load_pos;
+  onehot_t next_load_slot;
+
+  assign push_now = l1_accept && push;
+
+  always_comb begin
+    next_load_pos = {head[IndexWidth] ^ (pick_index < head[IndexWidth-1:0]), pick_index};
+    next_load_slot = '0;
+    next_load_slot[queue[pick_index]] = 1'b1;
+    if (push_now) begin
+      next_load_pos = tail;
+      next_load_slot = '0;
+      next_load_slot[decision_slot[IndexWidth-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+      load_pos   <= '0;
+      rotation   <= '0;
+    end else begin
+      load_valid <= push_now || pick != '0;
+      load_pos   <= next_load_pos;
+      if (!push_now && pick != '0) begin
+        rotation <= pick_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    evt_cnt_t evt;
+    bc_cnt_t  bc;
+    evt = '0;
+    bc  = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      evt = evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_load_slot[s]}});
+      bc  = bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_load_slot[s]}});
+    end
+    load_evt <= evt;
+    load_bc  <= bc;
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      onehot_t  position;
-      onehot_t  next_position;
-      onehot_t  slot;
-      onehot_t  next_slot;
-      evt_cnt_t evt;
-      bc_cnt_t  bc;
-      evt_cnt_t next_evt;
-      bc_cnt_t  next_bc;
-      position      = decode(link_ptr[l][IndexWidth-1:0]);
-      next_position = {position[NumSlots-2:0], position[NumSlots-1]};
-      slot          = decode(queue_at(position));
-      next_slot     = decode(queue_at(next_position));
-      evt           = '0;
-      bc            = '0;
-      next_evt      = '0;
-      next_bc       = '0;
-      link_exp[l]   = '0;
+      link_exp[l]            = '0;
+      link_exp[l].tail       = queue_pos_t'(tail);
+      link_exp[l].load_valid = load_valid;
+      link_exp[l].load_pos   = queue_pos_t'(load_pos);
+      link_exp[l].load_evt   = load_evt;
+      link_exp[l].load_bc    = load_bc;
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        evt                   = evt | (slot_evt[s] & {$bits(evt_cnt_t) {slot[s]}});
-        bc                    = bc | (slot_bc[s] & {$bits(bc_cnt_t) {slot[s]}});
-        next_evt              = next_evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_slot[s]}});
-        next_bc               = next_bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_slot[s]}});
-        link_exp[l].enabled   = link_exp[l].enabled | (link_mask[s][l] & slot[s]);
-        link_exp[l].timed_out = link_exp[l].timed_out | (link_late[s] & slot[s]);
-        link_exp[l].rejected  = link_exp[l].rejected | (rejected[s] & slot[s]);
+        link_exp[l].slots[s]     = slot_t'(queue[s]);
+        link_exp[l].enabled[s]   = link_mask[s][l];
+        link_exp[l].timed_out[s] = link_late[s];
+        link_exp[l].rejected[s]  = rejected[s];
       end
-      link_exp[l].valid      = link_ptr[l] != tail;
-      link_exp[l].slot       = slot_t'(queue_at(position));
-      link_exp[l].evt        = evt;
-      link_exp[l].bc         = bc;
-      link_exp[l].next_valid = (link_ptr[l] != tail) && (link_ptr[l] + 1'b1 != tail);
-      link_exp[l].next_evt   = next_evt;
-      link_exp[l].next_bc    = next_bc;
     end
   end
 
@@ -422,7 +500,7 @@ module tev_mec #(
       end
     end
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      if (link_ptr[l] - head > count) begin
+      if (link_at[l] - head > count) begin
         pointers_ok = 1'b0;
       end
     end
@@ -469,15 +547,59 @@ module tev_mec #(
   else $error("tev_mec: command out of L1A order");
 
   for (genvar l = 0; l < NumLinks; l++) begin : gen_link_checks
-    assert property (link_adv[l] |-> link_exp[l].valid)
-    else $error("tev_mec: link %0d advanced past the queue tail", l);
+    ptr_t at;
+    ptr_t at_before;
+    logic queued_before;
+
+    assign at = link_at[l];
+
+    always_ff @(posedge clk) begin
+      at_before     <= at;
+      queued_before <= at != tail;
+    end
+
+    assert property (at != at_before |-> at == at_before + 1'b1 && queued_before)
+    else $error("tev_mec: link %0d moved other than one step onto a queued event", l);
 
     assert property (sec_done_valid[l] |->
                      state[sec_done[l].slot] == SLOT_ACQUIRE && !closed[sec_done[l].slot][l])
     else $error("tev_mec: link %0d closed a slot that is not acquiring, or twice", l);
 
-    assert property (cmd_valid |-> link_ptr[l] != head)
+    assert property (cmd_valid |-> link_at[l] != head)
     else $error("tev_mec: command before link %0d advanced past the event", l);
+  end
+
+  // The event on the bus is that of a queued position, and a position a link asks
+  // for goes out within the bound of the design notes.
+  localparam int unsigned LoadWaitBound = 3 * NumSlots;
+
+  index_t load_index;
+  int unsigned want_wait[NumSlots];
+
+  assign load_index = load_pos[IndexWidth-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        want_wait[i] <= 0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        want_wait[i] <= (wanted[i] && !on_bus[i]) ? want_wait[i] + 1 : 0;
+      end
+    end
+  end
+
+  assert property (load_valid |-> load_pos - head < count)
+  else $error("tev_mec: event on the bus is not queued");
+
+  assert property (load_valid |-> load_evt == slot_evt[queue[load_index]] &&
+                   load_bc == slot_bc[queue[load_index]])
+  else $error("tev_mec: event on the bus differs from its slot");
+
+  for (genvar i = 0; i < NumSlots; i++) begin : gen_wait_checks
+    assert property (want_wait[i] <= LoadWaitBound)
+    else $error("tev_mec: queue index %0d asked for %0d cycles", i, want_wait[i]);
   end
 
   for (genvar s = 0; s < NumSlots; s++) begin : gen_slot_checks

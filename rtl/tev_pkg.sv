@@ -201,21 +201,49 @@ package tev_pkg;
     cluster_t    cluster;
   } trig_rec_t;
 
-  // EXPECTED EVENT OF A LINK
-  // Driven by the MEC from registered state. After a link pulses link_adv, the
-  // fields describe the following queue entry from the next cycle on.
+  // EXPECTED EVENTS OF THE LINKS
+  // Every link keeps its own queue position and a copy of its expected event and of
+  // the event after it. The MEC drives the queue and the per-slot state from flops,
+  // and one event a cycle for the links to copy: the event of an L1 accept, else an
+  // event that a link still needs.
+  localparam int unsigned QueuePosWidth = SlotWidth + 1;
+
+  typedef logic [QueuePosWidth-1:0] queue_pos_t;
+
   typedef struct packed {
-    logic     valid;       // an L1-accepted event is pending for this link
-    slot_t    slot;
-    evt_cnt_t evt;
-    bc_cnt_t  bc;          // trigger bunch counter, before the link offset
-    logic     enabled;     // link in the event's link mask
-    logic     timed_out;   // link deadline of the slot has passed
-    logic     rejected;    // L2 reject (or L2 timeout) known
-    logic     next_valid;  // a second queue entry exists behind it
-    evt_cnt_t next_evt;
-    bc_cnt_t  next_bc;
+    logic [MaxSlots-1:0][SlotWidth-1:0] slots;       // slot at each queue index
+    queue_pos_t                         tail;
+    logic [MaxSlots-1:0]                enabled;     // the link's bit of each link mask
+    logic [MaxSlots-1:0]                timed_out;   // link deadline of the slot has passed
+    logic [MaxSlots-1:0]                rejected;    // L2 reject (or L2 timeout) known
+    logic                               load_valid;
+    queue_pos_t                         load_pos;    // queue position of the event below
+    evt_cnt_t                           load_evt;
+    bc_cnt_t                            load_bc;     // trigger bunch counter
   } link_exp_t;
+
+  // Link to MEC, from flops of the link
+  typedef struct packed {
+    queue_pos_t pos;        // queue position of the expected event
+    logic       need_exp;   // no copy of the expected event yet
+    logic       need_next;  // no copy of the event after it yet
+  } link_pos_t;
+
+  // Expected event as the link sees it. Copy pos[0] holds the expected event and the
+  // other copy the event after it, each valid while its loaded bit is set.
+  typedef struct packed {
+    logic           valid;       // an L1-accepted event is pending for this link
+    slot_t          slot;
+    logic           enabled;
+    logic           timed_out;
+    logic           rejected;
+    logic           next_valid;  // a second queue entry exists behind it
+    logic           copy;        // copy of the expected event
+    logic           ready;       // that copy is loaded or loads in this cycle
+    logic [1:0]     loaded;
+    evt_cnt_t [1:0] evt;
+    bc_cnt_t [1:0]  bc;          // aligned by the link's bunch offset
+  } link_cur_t;
 
   // SECTIONS AND DESCRIPTORS
   typedef struct packed {

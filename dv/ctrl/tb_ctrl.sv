@@ -31,6 +31,7 @@ module tb_ctrl;
   slot_fsm_t                       slot_fsm;
   tev_evt_t                        events;
   link_exp_t                       link_exp               [NumLinks];
+  link_pos_t                       link_pos               [NumLinks];
   logic         [    NumLinks-1:0] link_adv = '0;
   logic         [    NumLinks-1:0] sec_done_valid = '0;
   sec_done_t                       sec_done               [NumLinks];
@@ -74,7 +75,7 @@ module tb_ctrl;
       .slot_fsm       (slot_fsm),
       .events         (events),
       .link_exp       (link_exp),
-      .link_adv       (link_adv),
+      .link_pos       (link_pos),
       .sec_done_valid (sec_done_valid),
       .sec_done       (sec_done),
       .trig_wr_valid  (trig_wr_valid),
@@ -189,6 +190,96 @@ module tb_ctrl;
     return (max <= 0) ? 0 : int'($urandom % (max + 1));
   endfunction
 
+  // LINK COPIES
+  // Each modelled link keeps its queue position and two copies as the receiver
+  // does: copy j holds the position of parity j among the expected event and the
+  // one after it, loaded from the bus and dropped when its event closes.
+  localparam int unsigned PosCount = 2 * NumSlots;
+
+  int link_at[NumLinks];
+  bit copy_loaded[NumLinks][2];
+  evt_cnt_t copy_evt[NumLinks][2];
+  bc_cnt_t copy_bc[NumLinks][2];
+  int copy_wait[NumLinks][2];  // cycles a needed copy has been missing
+  int copy_wait_max;
+  int copy_wait_limit;  // longest wait allowed in this test
+  int dead_link;  // this link closes only overdue events, -1 none
+  int dead_closes;  // overdue events the dead link closed
+  int dead_in_row;  // of them, closes in the cycle after the one before
+  bit dead_adv_before;
+  int dead_hold;  // cycles with an overdue event held
+
+  function automatic bit view_valid(int l);
+    return link_at[l] != int'(link_exp[l].tail);
+  endfunction
+
+  function automatic int view_slot(int l);
+    return int'(link_exp[l].slots[link_at[l]%NumSlots]);
+  endfunction
+
+  function automatic bit view_next_valid(int l);
+    return view_valid(l) && (link_at[l] + 1) % PosCount != int'(link_exp[l].tail);
+  endfunction
+
+  function automatic bit view_skip(int l, int offset);
+    int s;
+    s = int'(link_exp[l].slots[(link_at[l]+offset)%NumSlots]);
+    return !link_exp[l].enabled[s] || link_exp[l].timed_out[s];
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      link_pos[l]           = '0;
+      link_pos[l].pos       = queue_pos_t'(link_at[l]);
+      link_pos[l].need_exp  = !copy_loaded[l][link_at[l]%2];
+      link_pos[l].need_next = !copy_loaded[l][(link_at[l]+1)%2];
+    end
+  end
+
+  // A copy is needed when the receiver would read it: the expected event unless it
+  // closes at once, and the next event unless both close at once.
+  function automatic bit copy_needed(int l, int copy);
+    if (copy == link_at[l] % 2) return view_valid(l) && !view_skip(l, 0);
+    return view_next_valid(l) && !(view_skip(l, 0) && view_skip(l, 1));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        link_at[l] <= 0;
+        for (int j = 0; j < 2; j++) begin
+          copy_loaded[l][j] <= 0;
+          copy_wait[l][j]   <= 0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < NumLinks; l++) begin
+        int ahead;
+        ahead = (int'(link_exp[l].load_pos) - link_at[l] + PosCount) % PosCount;
+        for (int j = 0; j < 2; j++) begin
+          bit load;
+          load = link_exp[l].load_valid && ahead < 2 && int'(link_exp[l].load_pos) % 2 == j &&
+              !copy_loaded[l][j];
+          if (load) begin
+            copy_evt[l][j] <= link_exp[l].load_evt;
+            copy_bc[l][j]  <= link_exp[l].load_bc;
+          end
+          copy_loaded[l][j] <= (copy_loaded[l][j] || load) && !(link_adv[l] && link_at[l] % 2 == j);
+          if (copy_needed(l, j) && !copy_loaded[l][j] && !load) begin
+            copy_wait[l][j] <= copy_wait[l][j] + 1;
+            if (copy_wait[l][j] + 1 > copy_wait_max) copy_wait_max = copy_wait[l][j] + 1;
+            if (copy_wait[l][j] + 1 > copy_wait_limit) begin
+              fail($sformatf("link %0d waited %0d cycles for copy %0d", l, copy_wait[l][j] + 1, j));
+            end
+          end else begin
+            copy_wait[l][j] <= 0;
+          end
+        end
+        if (link_adv[l]) link_at[l] <= (link_at[l] + 1) % PosCount;
+      end
+    end
+  end
+
   task automatic clear_models();
     for (int l = 0; l < NumLinks; l++) begin
       close_q[l].delete();
@@ -224,9 +315,34 @@ module tb_ctrl;
     end else if (models_on) begin
       // links advance and queue their closes
       for (int l = 0; l < NumLinks; l++) begin
+        if (l == dead_link) dead_adv_before = link_adv[l];
         link_adv[l] = 0;
         sec_done_valid[l] = 0;
-        if (link_exp[l].valid) begin
+        if (l == dead_link) begin
+          // Closes only overdue events, and holds them until a few are overdue or
+          // the oldest has waited, then closes them one a cycle.
+          int overdue;
+          overdue = 0;
+          for (int i = 0; i < NumSlots; i++) begin
+            int at;
+            at = (link_at[l] + i) % PosCount;
+            if (at == int'(link_exp[l].tail)) break;
+            if (link_exp[l].timed_out[link_exp[l].slots[at%NumSlots]]) overdue++;
+          end
+          if (overdue == 0) dead_hold = 0;
+          else dead_hold++;
+          if (overdue > 0 && (dead_adv_before || overdue >= 3 || dead_hold > 40)) begin
+            close_t job;
+            job.slot  = view_slot(l);
+            job.pops  = 0;
+            job.ret   = link_exp[l].enabled[view_slot(l)] ? claim_of_link(l) : 0;
+            job.delay = 0;
+            close_q[l].push_back(job);
+            link_adv[l] = 1;
+            if (u_model.exp_link[l].valid && u_model.exp_link[l].timed_out) dead_closes++;
+            if (dead_adv_before) dead_in_row++;
+          end
+        end else if (view_valid(l)) begin
           if (adv_wait[l] < 0) begin
             adv_wait[l] = (l == slow_link && chance(20)) ? pick_up_to(slow_delay_max) :
                 pick_up_to(adv_delay_max);
@@ -234,8 +350,8 @@ module tb_ctrl;
           if (adv_wait[l] == 0) begin
             close_t job;
             int claim;
-            claim = link_exp[l].enabled ? claim_of_link(l) : 0;
-            job.slot = int'(link_exp[l].slot);
+            claim = link_exp[l].enabled[view_slot(l)] ? claim_of_link(l) : 0;
+            job.slot = view_slot(l);
             job.pops = pick_up_to(pages_unused ? 0 : claim);
             job.ret = claim - job.pops;
             job.delay = pick_up_to(close_delay_max);
@@ -401,17 +517,45 @@ module tb_ctrl;
       compare("cmd_valid", 256'(cmd_valid), 256'(u_model.exp_cmd_valid));
       if (cmd_valid) compare("cmd", 256'(cmd), 256'(u_model.exp_cmd));
       for (int l = 0; l < NumLinks; l++) begin
-        link_exp_t got;
-        link_exp_t want;
-        got  = link_exp[l];
+        // the model's expected event and the event after it
+        struct packed {
+          logic     valid;
+          slot_t    slot;
+          evt_cnt_t evt;
+          bc_cnt_t  bc;
+          logic     enabled;
+          logic     timed_out;
+          logic     rejected;
+          logic     next_valid;
+          evt_cnt_t next_evt;
+          bc_cnt_t  next_bc;
+        } want;
         want = u_model.exp_link[l];
-        compare($sformatf("link_exp[%0d].valid", l), 256'(got.valid), 256'(want.valid));
-        if (got.valid) begin
-          if (!got.next_valid) begin
-            got.next_evt = '0;
-            got.next_bc  = '0;
+        compare($sformatf("link %0d expected valid", l), 256'(view_valid(l)), 256'(want.valid));
+        if (want.valid) begin
+          int s;
+          s = view_slot(l);
+          compare($sformatf("link %0d expected slot", l), 256'(s), 256'(want.slot));
+          compare($sformatf("link %0d enabled", l), 256'(link_exp[l].enabled[s]),
+                  256'(want.enabled));
+          compare($sformatf("link %0d timed out", l), 256'(link_exp[l].timed_out[s]),
+                  256'(want.timed_out));
+          compare($sformatf("link %0d rejected", l), 256'(link_exp[l].rejected[s]),
+                  256'(want.rejected));
+          compare($sformatf("link %0d next valid", l), 256'(view_next_valid(l)),
+                  256'(want.next_valid));
+          for (int j = 0; j < 2; j++) begin
+            bit is_exp;
+            is_exp = j == link_at[l] % 2;
+            if (copy_loaded[l][j] && (is_exp || want.next_valid)) begin
+              compare($sformatf("link %0d copy %0d event", l, j), 256'(copy_evt[l][j]),
+                      256'(is_exp ? want.evt : want.next_evt));
+              compare($sformatf("link %0d copy %0d bunch", l, j), 256'(copy_bc[l][j]),
+                      256'(is_exp ? want.bc : want.next_bc));
+            end else if (copy_loaded[l][j]) begin
+              fail($sformatf("link %0d copy %0d loaded without a next event", l, j));
+            end
           end
-          compare($sformatf("link_exp[%0d]", l), 256'(got), 256'(want));
         end
       end
     end else begin
@@ -612,6 +756,8 @@ module tb_ctrl;
     wr_ready_pct = 100;
     cmd_ready_pct = 70;
     bld_delay_max = 10;
+    dead_link = -1;
+    copy_wait_limit = 3 * NumSlots + 1;
   endtask
 
   // Resets the block and the models; fill_done rises FillCycles later.
@@ -1501,6 +1647,39 @@ module tb_ctrl;
     check_viols("previous L0 cleanup", '{});
   endtask
 
+  // DEAD LINK
+  // One link sends nothing and closes each event only once it is overdue, which
+  // after a burst of L1 accepts is one event a cycle. The other links keep their
+  // pace, and every link's copies are checked against the model with the wait
+  // bound in force.
+  task automatic test_dead_link();
+    int others_wait;
+    ctl.link_timeout = 30;
+    reset_block();
+    fill();
+    dead_link = 5;
+    dead_closes = 0;
+    dead_in_row = 0;
+    copy_wait_max = 0;
+    for (int round = 0; round < 4; round++) begin
+      randomize_knobs();
+      slow_link = -1;
+      plan_random(300, round * 400);
+      run_plan(cycle + 200000);
+      if (plan.size() != 0) fail("plan not finished");
+      drain(20000);
+      halt_clear = 1'b1;
+      idle(1);
+      halt_clear = 1'b0;
+      viol_log.delete();
+      cmd_log.delete();
+    end
+    if (dead_closes < 200) fail($sformatf("dead link closed %0d overdue events", dead_closes));
+    if (dead_in_row < 20) fail($sformatf("dead link closed %0d events back to back", dead_in_row));
+    $display("dead link: %0d overdue closes, %0d of them back to back, copy wait at most %0d",
+             dead_closes, dead_in_row, copy_wait_max);
+  endtask
+
   initial begin
     start("random", "ctrl_");
     cycle = 0;
@@ -1529,6 +1708,7 @@ module tb_ctrl;
       "log_timing": test_log_timing();
       "seq_prev": test_seq_prev();
       "random": test_random();
+      "dead_link": test_dead_link();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();

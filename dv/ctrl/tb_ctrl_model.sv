@@ -99,7 +99,21 @@ module tb_ctrl_model #(
   bit exp_cmd_valid;
   bld_cmd_t exp_cmd;
   bit exp_run_idle;
-  link_exp_t exp_link[NumLinks];
+  // expected event of each link and the event after it, as the queue gives them
+  typedef struct packed {
+    logic     valid;
+    slot_t    slot;
+    evt_cnt_t evt;
+    bc_cnt_t  bc;
+    logic     enabled;
+    logic     timed_out;
+    logic     rejected;
+    logic     next_valid;
+    evt_cnt_t next_evt;
+    bc_cnt_t  next_bc;
+  } exp_view_t;
+
+  exp_view_t exp_link[NumLinks];
 
   // last cycle's admission, for the testbench
   bit last_l0_taken;
