@@ -2,19 +2,21 @@
 module tev_link_parse #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type link_in_t = tev_pkg::link_in_t,
-    parameter type link_exp_t = tev_pkg::link_exp_t
+    parameter type link_cur_t = tev_pkg::link_cur_t
 ) (
     input  logic                clk,
     input  logic                rst_n,
     input  logic                in_enable,
     input  tev_pkg::sec_len_t   cap,
-    input  tev_pkg::bc_cnt_t    bc_offset,
     input  tev_pkg::bc_cnt_t    orbit_len,
     input  logic                reset_req,
     output logic                reset_active,
     input  logic                store_idle,     // no line, chain write or close left
     input  link_in_t            link_in,
-    input  link_exp_t           exp,
+    // the lane's start condition is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  link_cur_t           exp,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                adv,            // closes the expected event
     output logic                word_valid,
     output tev_pkg::link_word_t word_data,
@@ -64,7 +66,7 @@ module tev_link_parse #(
   } header_high_t;
 
   typedef struct packed {
-    bc_cnt_t back;
+    bc_cnt_t bunch;
     logic    ok;
   } header_bc_t;
 
@@ -81,7 +83,7 @@ module tev_link_parse #(
   logic         [ 7:0] header_evt_high;
   logic                header_high_ok;  // HEADER bits 11:8 are zero
   logic         [15:0] header_evt_low;
-  bc_cnt_t             header_bc_back;  // bunch counter mapped back by the offset
+  bc_cnt_t             header_bc;
   logic                header_bc_ok;
   sec_len_t            sec_len;
   sec_len_t            sec_len_next;
@@ -141,18 +143,18 @@ module tev_link_parse #(
   assign word_counted    = word_control || word_payload;
 
   // HEADER CHECK
-  // The header bunch counter is mapped back by the link offset and compared with the
-  // trigger's. For counters below orbit_len this equals the forward rule
-  // (trigger + offset, reduced once by orbit_len). The subtraction borrows exactly
-  // when the forward sum wrapped, and the orbit length is then added back.
+  // The header is compared with both copies, and the copy of the expected event
+  // selects the results. The copies hold the bunch counter already aligned.
   bc_cnt_t        bunch_word;
-  logic    [12:0] bunch_diff;
-  bc_cnt_t        bunch_back;
   logic           bunch_ok;
   logic    [23:0] header_evt;
   bc_cnt_t        check_bc;
   logic           check_bc_ok;
   logic           header_ok;
+  logic    [ 1:0] evt_match;
+  logic    [ 1:0] bc_match;
+  logic           exp_known;  // copy of the expected event loaded
+  logic           next_known;
   logic           evt_is_expected;
   logic           evt_is_next;
   logic           bc_is_expected;
@@ -161,17 +163,23 @@ module tev_link_parse #(
 
   assign bunch_word = in_data[11:0];
   assign bunch_ok = in_data[15:12] == 4'h0 && bunch_word < orbit_len;
-  assign bunch_diff = {1'b0, bunch_word} - {1'b0, bc_offset};
-  assign bunch_back = bunch_diff[11:0] + (bunch_diff[12] ? orbit_len : '0);
 
   assign header_evt = {header_evt_high, header_evt_low};
-  assign check_bc = (state == StHeader2) ? bunch_back : header_bc_back;
+  assign check_bc = (state == StHeader2) ? bunch_word : header_bc;
   assign check_bc_ok = (state == StHeader2) ? bunch_ok : header_bc_ok;
   assign header_ok = header_high_ok && check_bc_ok;
-  assign evt_is_expected = header_evt == exp.evt;
-  assign evt_is_next = exp.next_valid && header_evt == exp.next_evt;
-  assign bc_is_expected = check_bc == exp.bc;
-  assign bc_is_next = check_bc == exp.next_bc;
+
+  for (genvar j = 0; j < 2; j++) begin : g_match
+    assign evt_match[j] = header_evt == exp.evt[j];
+    assign bc_match[j]  = check_bc == exp.bc[j];
+  end
+
+  assign exp_known = exp.loaded[exp.copy];
+  assign next_known = exp.loaded[!exp.copy];
+  assign evt_is_expected = evt_match[exp.copy];
+  assign evt_is_next = exp.next_valid && evt_match[!exp.copy];
+  assign bc_is_expected = bc_match[exp.copy];
+  assign bc_is_next = bc_match[!exp.copy];
   assign skip = exp.valid && (!exp.enabled || exp.timed_out);
 
   // CRC
@@ -227,8 +235,9 @@ module tev_link_parse #(
 
     // CHECK
     // A header is compared with the first expected event that does not close at
-    // once. Such events close one per cycle, and the words that arrive meanwhile are
-    // held in the line assembly until the check is made.
+    // once. Such events close one per cycle and need no copy, and the words that
+    // arrive meanwhile are held in the line assembly until the check is made. The
+    // check also waits while a copy it reads is still on its way.
     if (checking && !reset_req) begin
       if (!header_ok) begin
         verdict = VerdictStray;
@@ -244,16 +253,14 @@ module tev_link_parse #(
         verdict = VerdictStray;
       end else if (skip) begin
         skip_close = 1'b1;
-        if (evt_is_next) begin
-          found_next       = 1'b1;
-          found_bc_ok_next = bc_is_next;
-          verdict          = VerdictWait;
-        end else begin
-          verdict = exp.next_valid ? VerdictWait : VerdictStray;
-        end
+        verdict    = exp.next_valid ? VerdictWait : VerdictStray;
+      end else if (!exp_known) begin
+        verdict = VerdictWait;
       end else if (evt_is_expected) begin
         verdict          = VerdictOpen;
         open_bc_mismatch = !bc_is_expected;
+      end else if (exp.next_valid && !next_known) begin
+        verdict = VerdictWait;
       end else if (evt_is_next && bc_is_next) begin
         // ahead by one
         missing_close    = 1'b1;
@@ -593,8 +600,8 @@ module tev_link_parse #(
   ) u_bc (
       .clk   (clk),
       .enable(capture_bc),
-      .d     ({bunch_back, bunch_ok}),
-      .q     ({header_bc_back, header_bc_ok})
+      .d     ({bunch_word, bunch_ok}),
+      .q     ({header_bc, header_bc_ok})
   );
 
   // ASSERTIONS

@@ -3,6 +3,8 @@ module tev_link_rx #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type link_in_t = tev_pkg::link_in_t,
     parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type link_pos_t = tev_pkg::link_pos_t,
+    parameter type link_cur_t = tev_pkg::link_cur_t,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
     parameter type next_wr_t = tev_pkg::next_wr_t,
     parameter type sec_close_t = tev_pkg::sec_close_t
@@ -18,9 +20,10 @@ module tev_link_rx #(
     output logic                                                  reset_active,
     // front-end link
     input  link_in_t                                              link_in,
-    // expected event
+    // expected events
     input  link_exp_t                                             exp,
-    output logic                                                  adv,
+    output link_pos_t                                             pos,
+    output link_cur_t                                             cur,
     // spare refills
     output logic                                                  page_req,
     input  logic                                                  page_grant,
@@ -57,24 +60,115 @@ module tev_link_rx #(
   tev_pkg::sec_len_t   data_len;
   tev_pkg::crc_t       data_crc;
   logic                store_idle;
+  logic                adv;  // closes the expected event
+
+  // EXPECTED EVENT COPIES
+  // Copy j holds the queue position of parity j among the expected event and the one
+  // after it. A close leaves the copy of the next event in place, and the freed copy
+  // waits for the event after that on the MEC's bus. Loads do not depend on this
+  // cycle's close, so an event on the bus for two positions ahead is missed in the
+  // cycle of a close and asked for again.
+  localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
+  localparam int unsigned PtrWidth = IndexWidth + 1;
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  typedef struct packed {
+    tev_pkg::evt_cnt_t evt;
+    tev_pkg::bc_cnt_t  bc;
+  } copy_t;
+
+  ptr_t                    at;  // queue position of the expected event
+  ptr_t                    load_at;
+  ptr_t                    load_ahead;
+  logic                    load_near;
+  logic             [ 1:0] loaded;
+  logic             [ 1:0] load;
+  copy_t                   copy                                        [2];
+  tev_pkg::slot_t          exp_slot;
+  logic             [12:0] bc_sum;
+  tev_pkg::bc_cnt_t        bc_wrap;
+  copy_t                   load_copy;
+
+  assign load_at = ptr_t'(exp.load_pos);
+  assign load_ahead = load_at - at;
+  assign load_near = exp.load_valid && load_ahead < ptr_t'(2);
+
+  // The bunch counter is aligned once, as it is copied.
+  assign bc_sum = {1'b0, exp.load_bc} + {1'b0, bc_offset};
+  assign load_copy.evt = exp.load_evt;
+  assign bc_wrap = bc_sum[11:0] - orbit_len;
+  assign load_copy.bc = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
+
+  for (genvar j = 0; j < 2; j++) begin : g_copy
+    assign load[j] = load_near && load_at[0] == (j == 1) && !loaded[j];
+
+    tev_gated_reg #(
+        .data_t(copy_t)
+    ) u_copy (
+        .clk   (clk),
+        .enable(load[j]),
+        .d     (load_copy),
+        .q     (copy[j])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at     <= '0;
+      loaded <= '0;
+    end else begin
+      for (int unsigned j = 0; j < 2; j++) begin
+        loaded[j] <= (loaded[j] || load[j]) && !(adv && at[0] == (j == 1));
+      end
+      if (adv) begin
+        at <= at + 1'b1;
+      end
+    end
+  end
+
+  assign exp_slot = tev_pkg::slot_t'(exp.slots[at[IndexWidth-1:0]]);
+
+  always_comb begin
+    cur            = '0;
+    cur.valid      = at != ptr_t'(exp.tail);
+    cur.slot       = exp_slot;
+    cur.enabled    = exp.enabled[exp_slot];
+    cur.timed_out  = exp.timed_out[exp_slot];
+    cur.rejected   = exp.rejected[exp_slot];
+    cur.next_valid = cur.valid && at + 1'b1 != ptr_t'(exp.tail);
+    cur.copy       = at[0];
+    cur.ready      = loaded[at[0]] || (load_near && load_ahead == '0);
+    cur.loaded     = loaded;
+    for (int unsigned j = 0; j < 2; j++) begin
+      cur.evt[j] = copy[j].evt;
+      cur.bc[j]  = copy[j].bc;
+    end
+  end
+
+  always_comb begin
+    pos           = '0;
+    pos.pos       = tev_pkg::queue_pos_t'(at);
+    pos.need_exp  = !loaded[at[0]];
+    pos.need_next = !loaded[!at[0]];
+  end
 
   // PARSER
   tev_link_parse #(
       .Cfg       (Cfg),
       .link_in_t (link_in_t),
-      .link_exp_t(link_exp_t)
+      .link_cur_t(link_cur_t)
   ) u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
       .in_enable    (in_enable),
       .cap          (cap),
-      .bc_offset    (bc_offset),
       .orbit_len    (orbit_len),
       .reset_req    (reset_req),
       .reset_active (reset_active),
       .store_idle   (store_idle),
       .link_in      (link_in),
-      .exp          (exp),
+      .exp          (cur),
       .adv          (adv),
       .word_valid   (word_valid),
       .word_data    (word_data),
@@ -141,5 +235,21 @@ module tev_link_rx #(
 
   assert property (reset_active |-> !adv)
   else $error("tev_link_rx: close during a link reset");
+
+  assert property (adv |-> cur.valid)
+  else $error("tev_link_rx: close without an expected event");
+
+  // A copy is loaded only with the position it stands for, and a loaded copy stays
+  // that of a queued event.
+  for (genvar j = 0; j < 2; j++) begin : g_copy_checks
+    assert property (load[j] |-> load_ahead == ptr_t'(at[0] != (j == 1)))
+    else $error("tev_link_rx: copy %0d loaded with another position", j);
+
+    assert property (loaded[j] && at[0] != (j == 1) |-> cur.next_valid)
+    else $error("tev_link_rx: copy %0d of a next event that is not queued", j);
+
+    assert property (loaded[j] && at[0] == (j == 1) |-> cur.valid)
+    else $error("tev_link_rx: copy %0d of an expected event that is not queued", j);
+  end
 
 endmodule

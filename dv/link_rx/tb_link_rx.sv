@@ -22,6 +22,8 @@ module tb_link_rx;
   logic                         reset_active;
   link_in_t                     link_in;
   link_exp_t                    exp;
+  link_pos_t                    pos;
+  link_cur_t                    cur;
   logic                         adv;
   logic                         page_req;
   logic                         page_grant;
@@ -50,7 +52,8 @@ module tb_link_rx;
       .reset_active (reset_active),
       .link_in      (link_in),
       .exp          (exp),
-      .adv          (adv),
+      .pos          (pos),
+      .cur          (cur),
       .page_req     (page_req),
       .page_grant   (page_grant),
       .grant_page   (grant_page),
@@ -84,13 +87,41 @@ module tb_link_rx;
       .done        (driver_done)
   );
 
+  // closes of the expected event, from inside the receiver
+  assign adv = u_dut.adv;
+
   tb_link_exp u_exp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adv        (adv),
-      .exp        (exp),
-      .close_taken(close_valid && close_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adv             (adv),
+      .pos             (pos),
+      .exp             (exp),
+      .close_taken     (close_valid && close_ready),
+      .bus_busy_percent(cfg_bus_busy_percent)
   );
+
+  // The copies of the expected and next events are those of the event table.
+  int unsigned copy_waits;  // cycles in which a header check waits for a copy
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned copy = 0; copy < 2; copy++) begin
+        int unsigned index;
+        index = ev_advanced + ((copy == int'(cur.copy)) ? 0 : 1);
+        if (cur.loaded[copy] && (index >= ev_queued || cur.evt[copy] != ev_evt[index] ||
+                                 cur.bc[copy] != aligned_bc(
+                ev_bc[index]
+            ))) begin
+          error($sformatf("copy %0d differs from event %0d", copy, index));
+        end
+      end
+      if (u_dut.u_parse.checking && u_dut.u_parse.header_ok && cur.valid && !u_dut.u_parse.skip &&
+          !u_dut.u_parse.found && (!u_dut.u_parse.exp_known ||
+          (cur.next_valid && !u_dut.u_parse.next_known && !u_dut.u_parse.evt_is_expected))) begin
+        copy_waits++;
+      end
+    end
+  end
 
   tb_link_mem u_mem (
       .clk          (clk),
@@ -130,6 +161,7 @@ module tb_link_rx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle = 0;
+      copy_waits = 0;
       adv_count = 0;
       outstanding = 0;
       max_outstanding = 0;
@@ -1212,6 +1244,7 @@ module tb_link_rx;
     cfg_desc_wait_max      = 1000;
     cfg_grant_delay_max    = 6;
     cfg_initial_release    = MaxEvents;
+    cfg_bus_busy_percent   = 0;
     ev_total               = 0;
     watchdog_limit         = watchdog_cycles(200_000);
     check_back_to_back     = 1'b0;
@@ -1324,8 +1357,8 @@ module tb_link_rx;
       end
     end
     $display(
-        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks",
-        test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles);
+        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy",
+        test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles, copy_waits);
     finish_test();
   end
 

@@ -6,13 +6,14 @@ package tb_link_rx_pkg;
   localparam int unsigned PageLines = 32;
   localparam int unsigned WordsPerPage = 128;
   localparam int unsigned NumSlots = 8;
-  localparam int unsigned NumStreams = 4;
+  localparam int unsigned NumStreams = 5;
 
   // RANDOM STREAMS (xorshift32, one per bus-functional model)
   localparam int unsigned StreamDriver = 0;
   localparam int unsigned StreamMem = 1;
   localparam int unsigned StreamDesc = 2;
   localparam int unsigned StreamTest = 3;
+  localparam int unsigned StreamExp = 4;
 
   int unsigned rng_state[NumStreams];
 
@@ -56,6 +57,7 @@ package tb_link_rx_pkg;
   int unsigned cfg_desc_wait_max;  // longest wait of a close for the descriptor store
   int unsigned cfg_grant_delay_max;
   int unsigned cfg_initial_release;  // events that may enter the exp queue at first
+  int unsigned cfg_bus_busy_percent;  // copy bus cycles given to other links
 
   // EVENT TABLE
   // Written by the test (definition, timeout and reject flags) and by the exp queue
