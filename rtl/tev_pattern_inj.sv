@@ -2,25 +2,23 @@
 module tev_pattern_inj #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type link_in_t = tev_pkg::link_in_t,
-    parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type link_cur_t = tev_pkg::link_cur_t,
     parameter type win_req_t = tev_pkg::win_req_t,
     parameter type win_rsp_t = tev_pkg::win_rsp_t
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  tev_pkg::inj_ctl_t   [tev_pkg::MaxLinks-1:0]       ctl,
-    input  logic                [tev_pkg::MaxLinks-1:0][11:0] bc_offset,
-    input  tev_pkg::bc_cnt_t                                  orbit_len,
-    input  link_exp_t                                         exp          [Cfg.NumLinks],
-    input  link_in_t                                          ext_in       [Cfg.NumLinks],
-    output link_in_t                                          link_out     [Cfg.NumLinks],
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  tev_pkg::inj_ctl_t   [tev_pkg::MaxLinks-1:0] ctl,
+    input  link_cur_t                                   exp          [Cfg.NumLinks],
+    input  link_in_t                                    ext_in       [Cfg.NumLinks],
+    output link_in_t                                    link_out     [Cfg.NumLinks],
     // pattern window
-    input  logic                                              win_valid,
-    input  win_req_t                                          win_req,
-    output logic                                              win_ready,
-    output logic                                              win_rsp_valid,
-    output win_rsp_t                                          win_rsp,
-    output tev_pkg::fsm_state_t [tev_pkg::MaxLinks-1:0]       fsm
+    input  logic                                        win_valid,
+    input  win_req_t                                    win_req,
+    output logic                                        win_ready,
+    output logic                                        win_rsp_valid,
+    output win_rsp_t                                    win_rsp,
+    output tev_pkg::fsm_state_t [tev_pkg::MaxLinks-1:0] fsm
 );
 
   import tev_pkg::*;
@@ -51,13 +49,11 @@ module tev_pattern_inj #(
   for (genvar lane = 0; lane < Cfg.NumLinks; lane++) begin : g_lane
     tev_pattern_lane #(
         .link_in_t (link_in_t),
-        .link_exp_t(link_exp_t)
+        .link_cur_t(link_cur_t)
     ) u_lane (
         .clk       (clk),
         .rst_n     (rst_n),
         .ctl       (ctl[lane]),
-        .bc_offset (bc_offset[lane]),
-        .orbit_len (orbit_len),
         .exp       (exp[lane]),
         .ext_in    (ext_in[lane]),
         .link_out  (link_out[lane]),
@@ -124,8 +120,5 @@ module tev_pattern_inj #(
 
   assert property (win_rsp_valid |-> !$isunknown(win_rsp.err))
   else $error("tev_pattern_inj: unknown window response");
-
-  assert property (orbit_len != '0)
-  else $error("tev_pattern_inj: orbit length of zero");
 
 endmodule

@@ -1,17 +1,15 @@
 // Pattern injector lane: plays the front end of one link from its pattern RAM.
 module tev_pattern_lane #(
     parameter type link_in_t = tev_pkg::link_in_t,
-    parameter type link_exp_t = tev_pkg::link_exp_t,
+    parameter type link_cur_t = tev_pkg::link_cur_t,
     localparam int unsigned PatternWords = 256,
     localparam int unsigned PatternAddrWidth = $clog2(PatternWords)
 ) (
     input logic clk,
     input logic rst_n,
     input tev_pkg::inj_ctl_t ctl,
-    input tev_pkg::bc_cnt_t bc_offset,
-    input tev_pkg::bc_cnt_t orbit_len,
     /* verilator lint_off UNUSEDSIGNAL */
-    input link_exp_t exp,  // the lane plays only the expected event
+    input link_cur_t exp,  // the lane plays only the expected event
     /* verilator lint_on UNUSEDSIGNAL */
     input link_in_t ext_in,
     output link_in_t link_out,
@@ -70,15 +68,15 @@ module tev_pattern_lane #(
   assign exp_unchanged = exp.valid && exp.slot == played_slot;
   assign exp_played = played && exp_unchanged;
   assign start = state == StOut && ctl.self_test && exp.valid && exp.enabled &&
-      !exp.timed_out && !exp_played;
+      !exp.timed_out && !exp_played && exp.ready;
 
-  // BUNCH ALIGNMENT
-  logic    [$bits(bc_cnt_t):0] bc_sum;
-  bc_cnt_t                     bc_aligned;
+  // PLAYED EVENT
+  // The link's copy of the expected event, with the bunch counter already aligned
+  evt_cnt_t exp_evt;
+  bc_cnt_t  exp_bc;
 
-  assign bc_sum = {1'b0, exp.bc} + {1'b0, bc_offset};
-  assign bc_aligned = (bc_sum >= {1'b0, orbit_len}) ? bc_cnt_t'(bc_sum - {1'b0, orbit_len})
-                                                     : bc_cnt_t'(bc_sum);
+  assign exp_evt = exp.evt[exp.copy];
+  assign exp_bc  = exp.bc[exp.copy];
 
   // SECTION SEQUENCE
   logic section_done;  // last payload word or idle word of the section
@@ -172,15 +170,15 @@ module tev_pattern_lane #(
       StHeader: begin
         link_out.valid = 1'b1;
         link_out.ctrl  = 1'b1;
-        link_out.data  = {CTRL_HEADER, bad_header ? BadNibble : 4'h0, exp.evt[23:16]};
+        link_out.data  = {CTRL_HEADER, bad_header ? BadNibble : 4'h0, exp_evt[23:16]};
       end
       StEvent: begin
         link_out.valid = 1'b1;
-        link_out.data  = exp.evt[15:0];
+        link_out.data  = exp_evt[15:0];
       end
       StBunch: begin
         link_out.valid = 1'b1;
-        link_out.data  = {(bad_header || !exp_unchanged) ? BadNibble : 4'h0, bc_aligned};
+        link_out.data  = {(bad_header || !exp_unchanged) ? BadNibble : 4'h0, exp_bc};
       end
       StPayload: begin
         link_out.valid = 1'b1;
@@ -277,6 +275,11 @@ module tev_pattern_lane #(
 
   assert property (start |=> state == StHeader ##1 state == StEvent ##1 state == StBunch)
   else $error("tev_pattern_lane: header words not sent back to back");
+
+  // The header words of the played event come from a loaded copy.
+  assert property (state inside {StHeader, StEvent, StBunch} && exp_unchanged |->
+                   exp.loaded[exp.copy])
+  else $error("tev_pattern_lane: header word sent without the copy of its event");
 
   assert property (state == StOut && ctl.self_test |-> !link_out.valid)
   else $error("tev_pattern_lane: link input passed through in self-test");

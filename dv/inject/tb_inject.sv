@@ -16,7 +16,7 @@ module tb_inject;
   inj_ctl_t   [MaxLinks-1:0]       ctl;
   logic       [MaxLinks-1:0][11:0] bc_offset;
   bc_cnt_t                         orbit_len;
-  link_exp_t                       exp           [NumLinks];
+  link_cur_t                       exp           [NumLinks];
   link_in_t                        ext_in        [NumLinks];
   link_in_t                        link_out      [NumLinks];
   logic                            win_valid;
@@ -32,8 +32,6 @@ module tb_inject;
       .clk          (clk),
       .rst_n        (rst_n),
       .ctl          (ctl),
-      .bc_offset    (bc_offset),
-      .orbit_len    (orbit_len),
       .exp          (exp),
       .ext_in       (ext_in),
       .link_out     (link_out),
@@ -60,6 +58,8 @@ module tb_inject;
   bit          knob_slot_reuse;  // one slot for every event
   bit          knob_mode;  // SELF_TEST toggles
   bit          knob_apb;  // pattern window traffic while lanes play
+  int unsigned knob_copy_delay;  // cycles the receiver may wait for a copy
+  bit          knob_back_to_back;  // events waiting, each closed at the earliest
   int unsigned knob_push_percent;
   bit          traffic;  // event generation and control changes enabled
 
@@ -77,16 +77,23 @@ module tb_inject;
     bit       played;
   } event_t;
 
-  event_t      queue         [NumLinks]                                         [           $];
-  evt_cnt_t    next_evt      [NumLinks];
-  int          pop_at        [NumLinks];  // cycle of the scheduled pop, -1 none
-  int          timeout_at    [NumLinks];  // cycle in which the head times out
-  int          slot_free_at  [NumLinks]                                         [    MaxSlots];
-  int unsigned events_played [NumLinks];
+  event_t queue[NumLinks][$];
+  evt_cnt_t next_evt[NumLinks];
+  int pop_at[NumLinks];  // cycle of the scheduled pop, -1 none
+  int unsigned head_pos[NumLinks];  // queue position of the head
+  int head_loaded_at[NumLinks];  // cycle from which the head's copy is loaded
+  int unsigned early_starts;  // starts the copy would not have allowed
+  bit ready_before[NumLinks];  // the head's copy was ready in the cycle before
+  int end_cycle[NumLinks];  // cycle of the last END pair, -1 none
+  bit waiting_at_end[NumLinks];  // the next event was queued and playable then
+  int unsigned prompt_starts;  // HEADERs in the third cycle after the END pair
+  int timeout_at[NumLinks];  // cycle in which the head times out
+  int slot_free_at[NumLinks][MaxSlots];
+  int unsigned events_played[NumLinks];
   int unsigned events_skipped[NumLinks];
 
   // PATTERN MODEL
-  link_word_t  pattern       [NumLinks]                                         [PatternWords];
+  link_word_t pattern[NumLinks][PatternWords];
 
   // CHECKER STATE
   typedef enum int unsigned {
@@ -159,7 +166,7 @@ module tb_inject;
         // the receiver waits for the deadline
         timeout_at[link] = int'(cycle) + int'(pick(3, 40));
       end else begin
-        pop_at[link] = int'(cycle) + int'(pick(1, 3));
+        pop_at[link] = int'(cycle) + (knob_back_to_back ? 1 : int'(pick(1, 3)));
       end
     end
   endfunction
@@ -206,6 +213,22 @@ module tb_inject;
             fail($sformatf("link %0d: word %s between sections", link, word_text(word)));
           end
           if (!head_shown) fail($sformatf("link %0d: section without an expected event", link));
+          if (!ready_before[link]) begin
+            early_starts++;
+            fail($sformatf("link %0d: section started before the copy of its event", link));
+          end
+          if (end_cycle[link] >= 0 && waiting_at_end[link]) begin
+            // an event that was waiting at the END pair starts three cycles after it
+            if (int'(cycle) == end_cycle[link] + 3) prompt_starts++;
+            else if (knob_back_to_back) begin
+              fail($sformatf(
+                   "link %0d: HEADER %0d cycles after the END pair",
+                   link,
+                   int'(cycle) - end_cycle[link]
+                   ));
+            end
+          end
+          end_cycle[link] = -1;
           if (queue[link][0].played) begin
             fail($sformatf("link %0d: event %0h played twice", link, queue[link][0].evt));
           end
@@ -338,6 +361,9 @@ module tb_inject;
 
       CkEnd2: begin
         if (!is_end(word)) fail($sformatf("link %0d: second END is %s", link, word_text(word)));
+        end_cycle[link] = int'(cycle);
+        waiting_at_end[link] = queue[link].size() > 1 && queue[link][1].expect_play &&
+            !queue[link][1].timed_out && ctl[link].self_test;
         section_done(link);
       end
 
@@ -350,7 +376,7 @@ module tb_inject;
   function automatic bit lane_must_start(int unsigned link);
     if (ck_state[link] != CkOut || !ctl[link].self_test) return 1'b0;
     if (queue[link].size() == 0) return 1'b0;
-    if (!exp[link].valid) return 1'b0;
+    if (!exp[link].valid || !exp[link].ready) return 1'b0;
     return !queue[link][0].played && queue[link][0].expect_play && !queue[link][0].timed_out;
   endfunction
 
@@ -370,6 +396,8 @@ module tb_inject;
     if (!head.played) events_skipped[link]++;
     pop_at[link] = -1;
     timeout_at[link] = -1;
+    head_pos[link]++;
+    head_loaded_at[link] = int'(cycle) + int'(pick(0, knob_copy_delay));
   endfunction
 
   function automatic void step_events(int unsigned link);
@@ -432,25 +460,37 @@ module tb_inject;
       fresh.expect_play = fresh.enabled && !fresh.timed_out;
       fresh.played = 1'b0;
       next_evt[link]++;
+      if (queue[link].size() == 0) begin
+        head_loaded_at[link] = int'(cycle) + int'(pick(0, knob_copy_delay));
+      end
       queue[link].push_back(fresh);
     end
   endfunction
 
-  function automatic link_exp_t exp_of(int unsigned link);
-    link_exp_t value;
+  // The receiver's view of the head: the copy of parity head_pos holds the head and
+  // the other copy the event after it, with the bunch counter aligned. The head's
+  // copy is ready in the cycle before it is loaded.
+  function automatic link_cur_t exp_of(int unsigned link);
+    link_cur_t   value;
+    int unsigned copy;
     value = '0;
+    copy = head_pos[link] % 2;
+    value.copy = copy[0];
     if (queue[link].size() != 0) begin
-      value.valid     = 1'b1;
-      value.slot      = queue[link][0].slot;
-      value.evt       = queue[link][0].evt;
-      value.bc        = queue[link][0].bc;
-      value.enabled   = queue[link][0].enabled;
-      value.timed_out = queue[link][0].timed_out;
-      value.rejected  = queue[link][0].rejected;
+      value.valid        = 1'b1;
+      value.slot         = queue[link][0].slot;
+      value.enabled      = queue[link][0].enabled;
+      value.timed_out    = queue[link][0].timed_out;
+      value.rejected     = queue[link][0].rejected;
+      value.ready        = int'(cycle) + 1 >= head_loaded_at[link];
+      value.loaded[copy] = int'(cycle) >= head_loaded_at[link];
+      value.evt[copy]    = queue[link][0].evt;
+      value.bc[copy]     = aligned_bc(queue[link][0].bc, bc_offset[link], orbit_len);
       if (queue[link].size() > 1) begin
-        value.next_valid = 1'b1;
-        value.next_evt   = queue[link][1].evt;
-        value.next_bc    = queue[link][1].bc;
+        value.next_valid     = 1'b1;
+        value.loaded[1-copy] = 1'b1;
+        value.evt[1-copy]    = queue[link][1].evt;
+        value.bc[1-copy]     = aligned_bc(queue[link][1].bc, bc_offset[link], orbit_len);
       end
     end
     return value;
@@ -540,8 +580,9 @@ module tb_inject;
       end
 
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        ctl_before[link] = ctl[link];
-        must_start[link] = start_next[link];
+        ctl_before[link]   = ctl[link];
+        must_start[link]   = start_next[link];
+        ready_before[link] = exp[link].ready;
         step_events(link);
       end
     end
@@ -763,6 +804,10 @@ module tb_inject;
     knob_mode = 1'b0;
     knob_apb = 1'b0;
     knob_push_percent = 5;
+    knob_copy_delay = 0;
+    knob_back_to_back = 1'b0;
+    early_starts = 0;
+    prompt_starts = 0;
     access_pending = 1'b0;
     since_reset = 0;
     total_extra = 0;
@@ -783,6 +828,11 @@ module tb_inject;
       next_evt[link] = evt_cnt_t'($urandom);
       pop_at[link] = -1;
       timeout_at[link] = -1;
+      head_pos[link] = 0;
+      head_loaded_at[link] = 0;
+      ready_before[link] = 1'b0;
+      end_cycle[link] = -1;
+      waiting_at_end[link] = 1'b0;
       foreach (slot_free_at[link][slot]) slot_free_at[link][slot] = 0;
       ck_state[link] = CkOut;
       must_start[link] = 1'b0;
@@ -864,6 +914,25 @@ module tb_inject;
         knob_idle_max = 2;
         test_first_cycle();
       end
+      "back_to_back": begin
+        // every event waits behind the one being played and is closed at the
+        // earliest, so each HEADER follows the END pair in the third cycle
+        knob_back_to_back = 1'b1;
+        knob_push_percent = 60;
+        knob_length_max   = 6;
+        all_self_test();
+        run_test(30_000, 0);
+        if (prompt_starts < 1000) fail($sformatf("%0d sections back to back", prompt_starts));
+      end
+      "copy_wait": begin
+        // the receiver's copy of an event arrives up to a few cycles after it
+        // becomes expected, and the lane waits for it
+        knob_copy_delay = 4;
+        knob_follow = 1'b1;
+        knob_push_percent = 20;
+        all_self_test();
+        run_test(30_000, 1);
+      end
       "random": begin
         knob_faults = 1'b1;
         knob_idle_max = 4;
@@ -889,9 +958,9 @@ module tb_inject;
       end
       if (played == 0) fail("no section played");
       $display(
-          "%s: %0d sections, %0d events not played, %0d payload words, %0d window accesses, %0d extra IDLE words, %0d pass-through words, %0d marked bunch words",
+          "%s: %0d sections, %0d events not played, %0d payload words, %0d window accesses, %0d extra IDLE words, %0d pass-through words, %0d marked bunch words, %0d HEADERs three cycles after an END pair",
           test_name, played, skipped, total_payload, total_accesses, total_extra, total_pass_words,
-          total_bad_bunch);
+          total_bad_bunch, prompt_starts);
     end
     finish_test();
   end

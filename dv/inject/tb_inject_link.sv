@@ -16,6 +16,8 @@ module tb_inject_link;
   bc_cnt_t                                       orbit_len;
   sec_len_t                                      cap;
   link_exp_t                                     exp;
+  link_pos_t                                     pos;
+  link_cur_t                                     cur;
   link_in_t                                      ext_in;
   link_in_t                                      rx_in;
   logic                                          host_en;
@@ -43,9 +45,7 @@ module tb_inject_link;
       .clk       (clk),
       .rst_n     (rst_n),
       .ctl       (ctl),
-      .bc_offset (bc_offset),
-      .orbit_len (orbit_len),
-      .exp       (exp),
+      .exp       (cur),
       .ext_in    (ext_in),
       .link_out  (rx_in),
       .host_en   (host_en),
@@ -69,7 +69,8 @@ module tb_inject_link;
       .reset_active (reset_active),
       .link_in      (rx_in),
       .exp          (exp),
-      .adv          (adv),
+      .pos          (pos),
+      .cur          (cur),
       .page_req     (page_req),
       .page_grant   (page_grant),
       .grant_page   (grant_page),
@@ -86,6 +87,8 @@ module tb_inject_link;
       .events       (events),
       .fsm          (link_fsm)
   );
+
+  assign adv = u_link_rx.adv;
 
   tev_tb_clock u_clock (.clk(clk));
 
@@ -127,16 +130,17 @@ module tb_inject_link;
     sec_flags_t flags;
   } close_t;
 
-  event_t      queue          [$];
-  close_t      closes_expected[$];
-  int unsigned counts_expected[8];
-  int unsigned counts_seen    [8];
+  event_t      queue                                               [$];
+  close_t      closes_expected                                     [$];
+  int unsigned counts_expected                                     [8];
+  int unsigned counts_seen                                         [8];
   int unsigned closes_seen;
   evt_cnt_t    next_evt;
   bit          head_timed_out;
   int unsigned end_cycle;
   bit          next_waiting;
   int unsigned gaps_checked;
+  bit          pushed;  // an event entered the queue in this cycle
 
   function automatic close_t expected_close(event_t event_item);
     close_t   result;
@@ -182,24 +186,50 @@ module tb_inject_link;
     return value;
   endfunction
 
-  function automatic link_exp_t exp_of_head();
+  // CONTROLLER SIDE
+  // Queue positions count the events pushed since reset. The event pushed in a
+  // cycle goes out on the copy bus in the next cycle if the receiver is at the tail
+  // or one behind it. Otherwise the bus carries a copy the receiver asks for.
+  localparam int unsigned PosCount = 2 * Cfg.NumSlots;
+
+  int unsigned head_at;  // queue position of queue[0]
+  bit          bus_valid;
+  event_t      bus_event;
+  int unsigned bus_at;
+
+  function automatic link_exp_t exp_of_queue();
     link_exp_t value;
     value = '0;
-    if (queue.size() != 0) begin
-      value.valid     = 1'b1;
-      value.slot      = queue[0].slot;
-      value.evt       = queue[0].evt;
-      value.bc        = queue[0].bc;
-      value.enabled   = 1'b1;
-      value.rejected  = queue[0].rejected;
-      value.timed_out = head_timed_out;
-      if (queue.size() > 1) begin
-        value.next_valid = 1'b1;
-        value.next_evt   = queue[1].evt;
-        value.next_bc    = queue[1].bc;
-      end
+    value.tail = queue_pos_t'((head_at + queue.size()) % PosCount);
+    foreach (queue[index]) begin
+      value.slots[(head_at+index)%Cfg.NumSlots] = queue[index].slot;
+      value.enabled[queue[index].slot]          = 1'b1;
+      value.rejected[queue[index].slot]         = queue[index].rejected;
+      value.timed_out[queue[index].slot]        = index == 0 && head_timed_out;
     end
+    value.load_valid = bus_valid;
+    value.load_pos   = queue_pos_t'(bus_at % PosCount);
+    value.load_evt   = bus_event.evt;
+    value.load_bc    = bus_event.bc;
     return value;
+  endfunction
+
+  function automatic void drive_bus(bit pushed);
+    bus_valid = 1'b0;
+    if (pushed && (int'(pos.pos) == int'((head_at + queue.size() - 1) % PosCount) ||
+                   (pos.need_next && int'(pos.pos) == int'((head_at + queue.size() - 2) % PosCount)))) begin
+      bus_valid = 1'b1;
+      bus_event = queue[queue.size()-1];
+      bus_at    = head_at + queue.size() - 1;
+    end else if (pos.need_exp && queue.size() != 0 && !head_timed_out) begin
+      bus_valid = 1'b1;
+      bus_event = queue[0];
+      bus_at    = head_at;
+    end else if (pos.need_next && queue.size() > 1) begin
+      bus_valid = 1'b1;
+      bus_event = queue[1];
+      bus_at    = head_at + 1;
+    end
   endfunction
 
   // CLOCKED MODEL
@@ -242,18 +272,23 @@ module tb_inject_link;
       end
 
       // the receiver closes the expected event; the next one shows from the next cycle
+      drive_bus(pushed);
+      pushed = 1'b0;
       if (adv) begin
         if (queue.size() == 0) fail("close without an expected event");
+        if (int'(pos.pos) != int'(head_at % PosCount)) fail("receiver position off the model");
         void'(queue.pop_front());
+        head_at++;
         head_timed_out = 1'b0;
         if (queue.size() != 0) queue[0].since = cycle;
       end else if (queue.size() != 0 && cycle - queue[0].since >= DeadlineCycles) begin
         head_timed_out = 1'b1;
       end
-      exp <= exp_of_head();
       ctl <= (queue.size() != 0) ? queue[0].control : '0;
     end
   end
+
+  always_comb exp = exp_of_queue();
 
   task automatic push_event();
     event_t fresh;
@@ -266,6 +301,7 @@ module tb_inject_link;
     next_evt++;
     closes_expected.push_back(expected_close(fresh));
     queue.push_back(fresh);
+    pushed = 1'b1;
   endtask
 
   // SEQUENCE
@@ -281,12 +317,14 @@ module tb_inject_link;
       counts_seen[index] = 0;
     end
     head_timed_out = 1'b0;
+    head_at = 0;
+    bus_valid = 1'b0;
+    pushed = 1'b0;
     next_evt = evt_cnt_t'($urandom);
     orbit_len = bc_cnt_t'(pick(100, 3564));
     bc_offset = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
     cap = sec_len_t'(pick(60, 250));
     ctl = '0;
-    exp = '0;
     ext_in = '0;
     host_en = 1'b0;
     host_write = 1'b0;
