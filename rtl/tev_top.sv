@@ -151,7 +151,8 @@ module tev_top
 
   // LINK RECEIVERS
   link_exp_t                        link_exp          [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] link_adv;
+  link_pos_t                        link_pos          [Cfg.NumLinks];
+  link_cur_t                        link_cur          [Cfg.NumLinks];
   logic        [  Cfg.NumLinks-1:0] link_reset_active;
   logic        [  Cfg.NumLinks-1:0] page_req;
   logic        [  Cfg.NumLinks-1:0] page_grant;
@@ -176,9 +177,7 @@ module tev_top
       .clk          (clk),
       .rst_n        (core_rst_n),
       .ctl          (ctl.inj),
-      .bc_offset    (ctl.bc_offset),
-      .orbit_len    (ctl.orbit_len),
-      .exp          (link_exp),
+      .exp          (link_cur),
       .ext_in       (link_in),
       .link_out     (rx_in),
       .win_valid    (inj_win_valid),
@@ -203,7 +202,8 @@ module tev_top
         .reset_active (link_reset_active[link]),
         .link_in      (rx_in[link]),
         .exp          (link_exp[link]),
-        .adv          (link_adv[link]),
+        .pos          (link_pos[link]),
+        .cur          (link_cur[link]),
         .page_req     (page_req[link]),
         .page_grant   (page_grant[link]),
         .grant_page   (grant_page),
@@ -353,7 +353,7 @@ module tev_top
       .slot_fsm       (fsm.slot),
       .events         (events),
       .link_exp       (link_exp),
-      .link_adv       (link_adv),
+      .link_pos       (link_pos),
       .sec_done_valid (sec_done_valid),
       .sec_done       (sec_done),
       .trig_wr_valid  (trig_wr_valid),
@@ -452,5 +452,35 @@ module tev_top
     stat.builder_reset_active = builder_reset_active;
     stat.link_reset_active    = link_reset_active_mask;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Every loaded copy of a link equals the event that the controller's queue holds
+  // at the copy's position, with the bunch counter aligned as the specification
+  // gives it.
+  localparam int unsigned IndexWidth = $clog2(Cfg.NumSlots);
+
+  for (genvar link = 0; link < Cfg.NumLinks; link++) begin : g_copy_check
+    for (genvar copy = 0; copy < 2; copy++) begin : g_copy
+      logic    [IndexWidth-1:0] index;
+      slot_t                    slot;
+      logic    [          12:0] bc_sum;
+      bc_cnt_t                  bc_aligned;
+
+      assign index = link_pos[link].pos[IndexWidth-1:0] +
+          IndexWidth'((copy == 1) ^ link_pos[link].pos[0]);
+      assign slot = link_exp[link].slots[index];
+      assign bc_sum = {1'b0, u_ctrl.slot_bc[slot]} + {1'b0, ctl.bc_offset[link]};
+      assign bc_aligned = (bc_sum >= {1'b0, ctl.orbit_len}) ?
+          bc_cnt_t'(bc_sum - {1'b0, ctl.orbit_len}) : bc_cnt_t'(bc_sum);
+
+      assert property (@(posedge clk) disable iff (!core_rst_n)
+          link_cur[link].loaded[copy] |->
+          link_cur[link].evt[copy] == u_ctrl.slot_evt[slot] &&
+          link_cur[link].bc[copy] == bc_aligned)
+      else $error("tev_top: copy %0d of link %0d differs from its queued event", copy, link);
+    end
+  end
+`endif
 
 endmodule
