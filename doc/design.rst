@@ -245,18 +245,18 @@ can take the reserve below zero.
 Link receiver
 -------------
 
-``tev_link_parse`` classifies words, checks headers against the expected event from
-``tev_mec`` and keeps the section state, flags and CRC. ``tev_link_store`` packs four
+``tev_link_parse`` classifies words, checks headers against the link's copies of its
+expected event and of the event after it, and keeps the section state, flags and CRC. ``tev_link_store`` packs four
 words into a line, holds the line FIFO, the current page and the two spares, writes
 the chain entry at every page crossing and passes the closes to the descriptor store
 in order. A line FIFO entry is its data and a mark for the first line of a section.
 The write stage counts the lines of the section, so it knows the line number and
 when a page is crossed.
 
-The bunch check is done as ``header bc - offset``, plus ``ORBIT_LEN`` on a borrow,
-compared with the trigger bunch counter. This is the same rule as the forward one of
-the specification for every trigger bunch counter below ``ORBIT_LEN`` and needs one
-subtractor.
+The bunch counter is aligned once, as an event is copied into the link (trigger bunch
+counter plus the link's offset, less ``ORBIT_LEN`` once if it reaches it), so the
+header word is compared with the copy as it stands and the injector lane sends the
+copy. The aligner sits on the copy bus, not behind the header register or the lane.
 
 Header check wait
 ~~~~~~~~~~~~~~~~~
@@ -273,9 +273,115 @@ taken) and reports the header and its words as stray. Four held words cover the
 worst case of six events in front, and the parser pays out counts that arrive
 together over the following cycles.
 
-The check compares the header with the event behind the one being closed, and the
-match is remembered for one cycle until that event is the expected one. Only then is
-it known whether the event is in the mask and before its deadline.
+Events that close at once need no copy, so the check compares the header only with
+the first event that does not close at once and with the event after it. When the
+header matches that next event, the expected one closes MISSING and the match is
+remembered for one cycle until the next event is the expected one. Only then is it
+known whether the event is in the mask and before its deadline.
+
+Expected events
+~~~~~~~~~~~~~~~
+
+The controller no longer selects an expected event for each link. It drives, from its
+own flops, the event queue (eight slot numbers and the tail), three per-slot vectors
+(the link's bit of each link mask, deadline passed, rejected) and a copy bus that
+carries one event a cycle: its queue position, event counter and trigger bunch
+counter. Each link keeps its queue position and two copies of 36 bits in gated
+registers. Copy j holds the queue position of parity j among the expected event and
+the event after it, so a close leaves the next event's copy where it is and frees the
+other for the event after that. The link selects its slot and the per-slot bits
+locally, and compares a header with both copies. Every path from the controller to a
+link starts at a flop and ends in the link after a few gates, and the path from the
+queue through the old multiplexer to the parser is gone.
+
+A link tells the controller its position and which copies it lacks. The controller
+asks for the expected event's copy only when that event does not close at once, for
+the next event's copy unless both close at once, and, while the expected event
+closes at once, for the event two positions ahead, which is the next event by the
+time it arrives. The bus takes the event of an L1 accept in the cycle after the
+accept if a link is at the tail or one event behind it. Otherwise it takes the first
+asked-for queue index at or after a rotating pointer, leaving out the index it
+already carries.
+
+Wait bound. An asked-for index waits behind at most seven other indices, so it is
+picked after at most eight cycles without an L1 accept on the bus. An L1 accept takes
+a slot waiting for its L1, and slots enter that state only by L0s, one message a
+cycle, so at most ``8 + n`` of ``2n + 8`` consecutive cycles carry an accept. An index
+is therefore picked within 24 cycles of being asked for, goes out in the next cycle
+and is in the copy at the end of it. A link holds a copy at the latest 25 cycles
+after it needs it. ``tev_mec`` asserts the 24 cycles for every index, and the
+control-path testbench checks each modelled link's wait.
+
+The wait does not show at the ports in the usual traffic:
+
+* A link needs one new copy for each event it closes, and the copy of its next event
+  is asked for in the cycle after the close that makes it next. With no other index
+  asked for, it is in the copy two cycles later. The earliest header check after a
+  close is three cycles after it (HEADER, event word, bunch word), and it reads the
+  next event's copy only for the ahead-by-one rule.
+* The expected event's copy was loaded as the next event's copy while the section
+  before it was open, and an injector lane plays an event only once the receiver
+  holds its copy. A lane's shortest section takes seven cycles, so the HEADER of a
+  waiting event still follows two cycles after the close.
+* While events close at once one per cycle, the controller sends the copy two
+  positions ahead, so the first event that does not close at once is loaded in the
+  cycle it becomes expected, and the check opens its section in the same cycle as
+  before. The event after it is loaded one cycle later, which delays only an
+  ahead-by-one match.
+* A waiting check holds words, so a copy that arrives before the fifth payload word
+  or the next HEADER changes only the cycle of the verdict. Closes are returned
+  within the bounds of the specification (Return timing), 48 cycles after the
+  closing word.
+
+The wait shows when a header ahead by one follows within two cycles of the close
+that made its event the next one, or arrives while links at different queue
+positions ask for different events, and the header's section ends with a HEADER
+before the copy arrives. The check then gives the header up as stray. The
+specification states this (Header check, Played sections). The link and injector
+testbenches check the two-cycle timing with a model of the bus, the link test
+``advance_twice`` covers two closes in a row followed at once by a header that needs
+the new copy, and ``advance_twice_busy`` the same under a bus that serves other
+links in up to two cycles in a row. A top-level assertion (``tev_top``) checks that
+every loaded copy equals the event the queue holds at its position, which is what
+the old multiplexer gave.
+
+Area. The figures below are the chip areas of the Yosys reports of ``make synth
+TOP=tev_ctrl``, ``make synth TOP=tev_link_rx`` and ``make synth TOP=tev_pattern_inj``
+before and after the change. ``syn/area.sh`` stops on these reports because they hold
+no SRAM macro of the event memory, so the figures are taken from the report lines.
+Both link figures were made with the link store of the previous pass, because the
+close-line store was being changed at the same time. A link gained 78 flops (two
+copies of 36 bits, its position and two loaded bits). The parser lost its bunch
+subtractor and the lane its aligner.
+
+.. list-table:: Expected events, area before and after
+   :header-rows: 1
+
+   * - unit
+     - before (um2)
+     - after (um2)
+     - flops before
+     - flops after
+   * - ``tev_mec``
+     - 161,448
+     - 112,326
+     - 676
+     - 672
+   * - ``tev_link_rx``, one link
+     - 87,941
+     - 91,776
+     - 1,090
+     - 1,168
+   * - ``tev_pattern_lane``, one lane
+     - 7,584
+     - 5,947
+     - 40
+     - 40
+   * - MEC, twelve links and twelve lanes
+     - 1,307,743
+     - 1,285,004
+     - 14,236
+     - 15,168
 
 Closes
 ~~~~~~
@@ -596,8 +702,8 @@ FIFOs and leave out its macros.
    * - ``tev_mec``
      - 172,715
      - 860
-     - 161,448
-     - 676
+     - 112,326
+     - 672
    * - ``tev_mem_arb``
      - 158,615
      - 858
@@ -621,13 +727,14 @@ FIFOs and leave out its macros.
    * - total
      - 532,189
      - 2,897
-     - 493,145
-     - 2,713
+     - 444,023
+     - 2,709
 
-The budget for these five units is 0.42 mm2, and they are still above it. Judged
-from the cell mix of the reports, about 60,000 um2 of the MEC is the expected-event
-multiplexer (two 8:1 selections of 36 bits for each of the twelve links, with its
-fanout buffers), and about 85,000 um2 of the memory arbiter is the write crossbar of
+The budget for these five units is 0.42 mm2, and they are still above it. The MEC
+lost its expected-event multiplexer (two 8:1 selections of 36 bits for each of the
+twelve links), 49,122 um2 with its logic. The links gained their copies instead, and
+the total of the MEC, the twelve links and the twelve injector lanes fell by 22,700
+um2 (see Expected events). About 85,000 um2 of the memory arbiter is the write crossbar of
 8 banks by 75 bits by 12 links. Neither shrinks without a change of structure. Write
 lanes were not built (R17). With the fullest line FIFO first in each lane, a lane
 offers its fullest link even while that link's bank is held by the residue wave, so

@@ -206,6 +206,12 @@ Eight slots leave at most six events in front of the header's own event when it
 follows a section of the link. The check then waits for at most five cycles and
 holds at most four words, so a section is never lost this way.
 
+A link compares headers with its own copies of its expected event and of the event
+after it, which the event controller sends to all links one event a cycle. The link
+holds the copy of an event at the latest 25 cycles after the event became its
+expected event or the event after it. The check also waits, under the rules above,
+while a copy that it compares with is still missing.
+
 A HEADER always ends whatever the link is doing. An open section closes with flag
 NO_END, also when it is being consumed after the cap or a reject. A stray header
 being consumed is abandoned. The HEADER is then processed as above. A HEADER whose
@@ -1255,16 +1261,17 @@ Played sections
 
 The lane plays one section for every event that the link is expected to send. It
 starts a section when the link's expected event has the link in its mask, its link
-deadline has not passed and the lane has not yet played it. An event that is already
-L2-rejected is still played, as a front end would send it, and the receiver consumes
-it as described under Reject. The lane plays one event at a time and starts the next
+deadline has not passed, the lane has not yet played it and the receiver holds its
+copy of the event or loads it in that cycle (see Header check). An event that is
+already L2-rejected is still played, as a front end would send it, and the receiver
+consumes it as described under Reject. The lane plays one event at a time and starts the next
 one only after the receiver has closed the previous one and moved on to its next
 expected event. Between sections the lane drives ``valid`` low.
 
-The HEADER of an event that is already waiting is sent in the second cycle after the
-receiver has closed the event before it. After a section that closes on its END
-pair, this is the third cycle after the second END word, with two cycles without a
-word in between.
+The HEADER of an event that is already waiting, with its copy in the receiver, is
+sent in the second cycle after the receiver has closed the event before it. After a
+section that closes on its END pair, this is the third cycle after the second END
+word, with two cycles without a word in between.
 
 A section is sent one word a cycle:
 
