@@ -570,7 +570,9 @@ module tev_mec #(
   end
 
   // The event on the bus is that of a queued position, and a position a link asks
-  // for goes out within the bound of the design notes.
+  // for goes out within the bound of the design notes: a picked index waits behind
+  // at most NumSlots - 1 others, and at most NumSlots L1 accepts plus one for every
+  // L0 in the window take the bus first.
   localparam int unsigned LoadWaitBound = 3 * NumSlots;
 
   index_t load_index;
@@ -598,7 +600,7 @@ module tev_mec #(
   else $error("tev_mec: event on the bus differs from its slot");
 
   for (genvar i = 0; i < NumSlots; i++) begin : gen_wait_checks
-    assert property (want_wait[i] <= LoadWaitBound)
+    assert property (want_wait[i] < LoadWaitBound)
     else $error("tev_mec: queue index %0d asked for %0d cycles", i, want_wait[i]);
   end
 

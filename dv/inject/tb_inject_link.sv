@@ -130,17 +130,18 @@ module tb_inject_link;
     sec_flags_t flags;
   } close_t;
 
-  event_t      queue                                               [$];
-  close_t      closes_expected                                     [$];
-  int unsigned counts_expected                                     [8];
-  int unsigned counts_seen                                         [8];
+  event_t queue[$];
+  close_t closes_expected[$];
+  int unsigned counts_expected[8];
+  int unsigned counts_seen[8];
   int unsigned closes_seen;
-  evt_cnt_t    next_evt;
-  bit          head_timed_out;
+  evt_cnt_t next_evt;
+  bit head_timed_out;
   int unsigned end_cycle;
-  bit          next_waiting;
+  bit next_waiting;
   int unsigned gaps_checked;
-  bit          pushed;  // an event entered the queue in this cycle
+  bit pushed;  // an event entered the queue in this cycle
+  line_data_t line_zero[page_t];  // last line 0 written to each page
 
   function automatic close_t expected_close(event_t event_item);
     close_t   result;
@@ -252,17 +253,26 @@ module tb_inject_link;
         next_waiting = 1'b0;
       end
 
+      // line 0 of a page, the close line if the page is the first of a section
+      if (mem_wr_valid && mem_wr.line == '0) line_zero[mem_wr.page] = mem_wr.data;
+
       if (close_valid) begin
-        close_t expected;
+        close_t      expected;
+        close_line_t close_line;
+        sec_len_t    length;
+        sec_flags_t  flags;
         if (closes_expected.size() == 0) fail("close without an expected section");
         expected = closes_expected.pop_front();
-        if (close.slot != expected.slot || close.desc.len != expected.len ||
-            close.desc.flags != expected.flags) begin
+        // a section with data keeps its length and flags in its close line
+        close_line = close_line_t'(line_zero[close.rec.first_page]);
+        length = close.rec.has_data ? close_line.len : '0;
+        flags = close.rec.has_data ? close_line.flags : close.rec.flags;
+        if (close.slot != expected.slot || length != expected.len || flags != expected.flags) begin
           fail($sformatf(
                "close of slot %0d length %0d flags %02h, expected slot %0d length %0d flags %02h",
                close.slot,
-               close.desc.len,
-               close.desc.flags,
+               length,
+               flags,
                expected.slot,
                expected.len,
                expected.flags

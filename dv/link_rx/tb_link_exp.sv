@@ -44,6 +44,7 @@ module tb_link_exp (
   bit          bus_valid;
   int unsigned bus_event;
   bit          bus_served;  // the event on the bus was asked for by this link
+  int unsigned busy_run;  // cycles in a row given to other links, two at most
 
   // QUEUE
   // An event enters the queue when a slot is free. A slot is free again once the
@@ -58,6 +59,7 @@ module tb_link_exp (
       bus_valid    <= 0;
       bus_event    <= 0;
       bus_served   <= 0;
+      busy_run     <= 0;
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
       int unsigned free_slot;
@@ -106,6 +108,7 @@ module tb_link_exp (
       end
 
       bus_served <= 1'b0;
+      busy_run   <= 0;
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
         slot_busy[free_slot] <= 1'b1;
@@ -115,10 +118,13 @@ module tb_link_exp (
           (ev_advanced == ev_queued || (pos.need_next && ev_advanced + 1 == ev_queued))) begin
         bus_valid <= 1'b1;
         bus_event <= ev_queued;
-      end else if (bus_busy_percent != 0 && rng(StreamExp) % 100 < bus_busy_percent) begin
+      end else if (bus_busy_percent != 0 && busy_run < 2 && rng(
+              StreamExp
+          ) % 100 < bus_busy_percent) begin
         // another link's event, or none
         bus_valid <= ev_queued > ev_advanced + 2 && rng(StreamExp) % 2 == 0;
         bus_event <= ev_advanced + 2;
+        busy_run  <= busy_run + 1;
       end else if (wanted) begin
         bus_valid  <= 1'b1;
         bus_event  <= want;

@@ -222,6 +222,12 @@ module tb_link_rx;
     end
   endfunction
 
+  function automatic void push_payload_tight(int unsigned count);
+    for (int unsigned word = 0; word < count; word++) begin
+      push_word(1'b0, 1'b0, 16'(rng(StreamTest)), 1'b1);
+    end
+  endfunction
+
   function automatic void push_data(logic [15:0] data);
     push_word(1'b0, 1'b0, data, 1'b0);
   endfunction
@@ -1090,6 +1096,45 @@ module tb_link_rx;
     push_random_sections(400, 0, 4);
   endtask
 
+  // The link advances twice in a row: the header of the event after the expected
+  // one closes the expected event MISSING, and the next HEADER follows at once and
+  // closes that section NO_END. The section after it is checked against a copy
+  // loaded in the two cycles since. In every other round that section is itself
+  // ahead by one, so its check reads the copy of the event after the expected one
+  // in the first cycle it can be loaded. With contention the bus serves other links
+  // in up to two cycles in a row, and the sections are long enough for the wait.
+  task automatic build_advance_twice(bit contention);
+    cfg_gap_percent = 0;
+    if (contention) cfg_bus_busy_percent = 30;
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned base;
+      bit          again;
+      base  = ev_total;
+      again = round % 2 == 1;
+      for (int unsigned index = 0; index < 5; index++) begin
+        void'(
+            define_event(24'h50_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+      end
+      push_item(ItemWaitQueued, base + 4);
+      push_section_tight(base, round % 4, 1'b1);
+      // base + 1 is lost, and the section of base + 2 has no word
+      push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[base+2][23:16]}, 1'b1);
+      push_word(1'b0, 1'b0, ev_evt[base+2][15:0], 1'b1);
+      push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[base+2])}, 1'b1);
+      // Under contention the copy of base + 2 can come late, and a HEADER at once
+      // would give up the waiting check, so the section gets four words.
+      if (contention) push_payload_tight(4);
+      if (again) begin
+        // base + 3 is lost too
+        push_section_tight(base + 4, contention ? 8 : 1 + round % 3, 1'b1);
+      end else begin
+        push_section_tight(base + 3, contention ? 8 : round % 3, 1'b1);
+        push_section_tight(base + 4, 2, 1'b1);
+      end
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // Eight one-word sections at a time, each closed by the next HEADER, so closes with
   // data come every four cycles, against a store that takes a close only after it has
   // waited eight cycles. All eight closes with data of a group wait at once.
@@ -1281,6 +1326,8 @@ module tb_link_rx;
       "link_reset": build_link_reset();
       "reset_edge": build_reset_edge();
       "back_to_back": build_back_to_back();
+      "advance_twice": build_advance_twice(1'b0);
+      "advance_twice_busy": build_advance_twice(1'b1);
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
