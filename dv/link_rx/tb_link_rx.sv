@@ -22,6 +22,8 @@ module tb_link_rx;
   logic                         reset_active;
   link_in_t                     link_in;
   link_exp_t                    exp;
+  link_pos_t                    pos;
+  link_cur_t                    cur;
   logic                         adv;
   logic                         page_req;
   logic                         page_grant;
@@ -50,7 +52,8 @@ module tb_link_rx;
       .reset_active (reset_active),
       .link_in      (link_in),
       .exp          (exp),
-      .adv          (adv),
+      .pos          (pos),
+      .cur          (cur),
       .page_req     (page_req),
       .page_grant   (page_grant),
       .grant_page   (grant_page),
@@ -84,13 +87,41 @@ module tb_link_rx;
       .done        (driver_done)
   );
 
+  // closes of the expected event, from inside the receiver
+  assign adv = u_dut.adv;
+
   tb_link_exp u_exp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .adv        (adv),
-      .exp        (exp),
-      .close_taken(close_valid && close_ready)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adv             (adv),
+      .pos             (pos),
+      .exp             (exp),
+      .close_taken     (close_valid && close_ready),
+      .bus_busy_percent(cfg_bus_busy_percent)
   );
+
+  // The copies of the expected and next events are those of the event table.
+  int unsigned copy_waits;  // cycles in which a header check waits for a copy
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned copy = 0; copy < 2; copy++) begin
+        int unsigned index;
+        index = ev_advanced + ((copy == int'(cur.copy)) ? 0 : 1);
+        if (cur.loaded[copy] && (index >= ev_queued || cur.evt[copy] != ev_evt[index] ||
+                                 cur.bc[copy] != aligned_bc(
+                ev_bc[index]
+            ))) begin
+          error($sformatf("copy %0d differs from event %0d", copy, index));
+        end
+      end
+      if (u_dut.u_parse.checking && u_dut.u_parse.header_ok && cur.valid && !u_dut.u_parse.skip &&
+          !u_dut.u_parse.found && (!u_dut.u_parse.exp_known ||
+          (cur.next_valid && !u_dut.u_parse.next_known && !u_dut.u_parse.evt_is_expected))) begin
+        copy_waits++;
+      end
+    end
+  end
 
   tb_link_mem u_mem (
       .clk          (clk),
@@ -130,6 +161,7 @@ module tb_link_rx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle = 0;
+      copy_waits = 0;
       adv_count = 0;
       outstanding = 0;
       max_outstanding = 0;
@@ -187,6 +219,12 @@ module tb_link_rx;
     if (with_end) begin
       push_word(1'b1, 1'b0, EndWord, 1'b1);
       push_word(1'b1, 1'b0, EndWord, 1'b1);
+    end
+  endfunction
+
+  function automatic void push_payload_tight(int unsigned count);
+    for (int unsigned word = 0; word < count; word++) begin
+      push_word(1'b0, 1'b0, 16'(rng(StreamTest)), 1'b1);
     end
   endfunction
 
@@ -1058,6 +1096,45 @@ module tb_link_rx;
     push_random_sections(400, 0, 4);
   endtask
 
+  // The link advances twice in a row: the header of the event after the expected
+  // one closes the expected event MISSING, and the next HEADER follows at once and
+  // closes that section NO_END. The section after it is checked against a copy
+  // loaded in the two cycles since. In every other round that section is itself
+  // ahead by one, so its check reads the copy of the event after the expected one
+  // in the first cycle it can be loaded. With contention the bus serves other links
+  // in up to two cycles in a row, and the sections are long enough for the wait.
+  task automatic build_advance_twice(bit contention);
+    cfg_gap_percent = 0;
+    if (contention) cfg_bus_busy_percent = 30;
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned base;
+      bit          again;
+      base  = ev_total;
+      again = round % 2 == 1;
+      for (int unsigned index = 0; index < 5; index++) begin
+        void'(
+            define_event(24'h50_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+      end
+      push_item(ItemWaitQueued, base + 4);
+      push_section_tight(base, round % 4, 1'b1);
+      // base + 1 is lost, and the section of base + 2 has no word
+      push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[base+2][23:16]}, 1'b1);
+      push_word(1'b0, 1'b0, ev_evt[base+2][15:0], 1'b1);
+      push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[base+2])}, 1'b1);
+      // Under contention the copy of base + 2 can come late, and a HEADER at once
+      // would give up the waiting check, so the section gets four words.
+      if (contention) push_payload_tight(4);
+      if (again) begin
+        // base + 3 is lost too
+        push_section_tight(base + 4, contention ? 8 : 1 + round % 3, 1'b1);
+      end else begin
+        push_section_tight(base + 3, contention ? 8 : round % 3, 1'b1);
+        push_section_tight(base + 4, 2, 1'b1);
+      end
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // Eight one-word sections at a time, each closed by the next HEADER, so closes with
   // data come every four cycles, against a store that takes a close only after it has
   // waited eight cycles. All eight closes with data of a group wait at once.
@@ -1212,6 +1289,7 @@ module tb_link_rx;
     cfg_desc_wait_max      = 1000;
     cfg_grant_delay_max    = 6;
     cfg_initial_release    = MaxEvents;
+    cfg_bus_busy_percent   = 0;
     ev_total               = 0;
     watchdog_limit         = watchdog_cycles(200_000);
     check_back_to_back     = 1'b0;
@@ -1248,6 +1326,8 @@ module tb_link_rx;
       "link_reset": build_link_reset();
       "reset_edge": build_reset_edge();
       "back_to_back": build_back_to_back();
+      "advance_twice": build_advance_twice(1'b0);
+      "advance_twice_busy": build_advance_twice(1'b1);
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
@@ -1324,8 +1404,8 @@ module tb_link_rx;
       end
     end
     $display(
-        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks",
-        test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles);
+        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy",
+        test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles, copy_waits);
     finish_test();
   end
 
