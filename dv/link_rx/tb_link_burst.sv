@@ -24,7 +24,9 @@ module tb_link_burst;
 
   // LINKS
   link_in_t                     link_in       [NumLinks];
-  link_exp_t                    exp           [NumLinks];
+  link_exp_t                    exp;
+  link_pos_t   [  NumLinks-1:0] pos;
+  link_cur_t                    cur           [NumLinks];
   logic        [  NumLinks-1:0] adv;
   logic        [  NumLinks-1:0] page_req;
   logic        [  NumLinks-1:0] page_grant;
@@ -47,6 +49,7 @@ module tb_link_burst;
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     assign assembly_used[link] = u_link.u_store.assembly_count != '0;
+    assign adv[link] = u_link.adv;
 
     tev_link_rx #(
         .Cfg(Cfg)
@@ -60,8 +63,9 @@ module tb_link_burst;
         .reset_req    (1'b0),
         .reset_active (reset_active[link]),
         .link_in      (link_in[link]),
-        .exp          (exp[link]),
-        .adv          (adv[link]),
+        .exp          (exp),
+        .pos          (pos[link]),
+        .cur          (cur[link]),
         .page_req     (page_req[link]),
         .page_grant   (page_grant[link]),
         .grant_page   (grant_page),
@@ -164,9 +168,20 @@ module tb_link_burst;
   end
 
   // EXPECTED EVENTS
-  // Every event is queued in slot order before the burst, and each link steps through
-  // the queue on its own adv.
-  int unsigned advanced[NumLinks];
+  // Every event is queued in slot order before the burst, and the links load their
+  // copies from the model's bus. Eight events fill the eight slots once, so no close
+  // frees a slot.
+  tb_link_exp #(
+      .NumLinks(NumLinks)
+  ) u_exp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adv             (adv),
+      .pos             (pos),
+      .exp             (exp),
+      .close_taken     (1'b0),
+      .bus_busy_percent(0)
+  );
 
   function automatic logic [23:0] evt_of(int unsigned index);
     return FirstEvt + 24'(index);
@@ -178,32 +193,24 @@ module tb_link_burst;
     return 12'(sum);
   endfunction
 
-  always_comb begin
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      int unsigned index;
-      index = advanced[link];
-      exp[link] = '0;
-      if (index < NumEvents) begin
-        exp[link].valid   = 1'b1;
-        exp[link].slot    = slot_t'(index);
-        exp[link].evt     = evt_of(index);
-        exp[link].bc      = bc_of(index);
-        exp[link].enabled = 1'b1;
-      end
-      if (index + 1 < NumEvents) begin
-        exp[link].next_valid = 1'b1;
-        exp[link].next_evt   = evt_of(index + 1);
-        exp[link].next_bc    = bc_of(index + 1);
-      end
-    end
-  end
+  // Each loaded copy holds the link's expected event or the one after it.
+  function automatic bit copy_ok(int unsigned link, int unsigned copy);
+    int unsigned index;
+    bit          evt_ok;
+    bit          bc_ok;
+    index  = u_exp.advanced[link] + ((copy == 32'(cur[link].copy)) ? 0 : 1);
+    evt_ok = cur[link].evt[copy] == evt_of(index);
+    bc_ok  = cur[link].bc[copy] == bc_of(index);
+    return index < NumEvents && evt_ok && bc_ok;
+  endfunction
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned link = 0; link < NumLinks; link++) advanced[link] <= 0;
-    end else begin
+  always @(posedge clk) begin
+    if (rst_n) begin
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (adv[link]) advanced[link] <= advanced[link] + 1;
+        for (int unsigned copy = 0; copy < 2; copy++) begin
+          if (cur[link].loaded[copy] && !copy_ok(link, copy))
+            error($sformatf("link %0d: copy %0d differs from its event", link, copy));
+        end
       end
     end
   end
@@ -304,24 +311,14 @@ module tb_link_burst;
   int unsigned max_return;  // closing word to close taken
   int unsigned max_wait_link;
 
-  function automatic logic [31:0] ref_crc_byte(logic [31:0] crc, logic [7:0] data);
-    logic [31:0] value;
-    value = crc;
-    for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      if (value[0] ^ data[bit_index]) value = (value >> 1) ^ 32'hEDB8_8320;
-      else value = value >> 1;
-    end
-    return value;
-  endfunction
-
   function automatic logic [31:0] section_crc(link_word_t word);
     logic [31:0] crc;
     crc = 32'hFFFF_FFFF;
-    crc = ref_crc_byte(crc, word[7:0]);
-    crc = ref_crc_byte(crc, word[15:8]);
+    crc = tb_link_rx_pkg::ref_crc_byte(crc, word[7:0]);
+    crc = tb_link_rx_pkg::ref_crc_byte(crc, word[15:8]);
     for (int repeat_index = 0; repeat_index < 2; repeat_index++) begin
-      crc = ref_crc_byte(crc, 8'h00);
-      crc = ref_crc_byte(crc, 8'h20);
+      crc = tb_link_rx_pkg::ref_crc_byte(crc, 8'h00);
+      crc = tb_link_rx_pkg::ref_crc_byte(crc, 8'h20);
     end
     return ~crc;
   endfunction
@@ -418,7 +415,11 @@ module tb_link_burst;
       "no_end": no_end = 1'b1;
       default: fail($sformatf("unknown test %s", test));
     endcase
-    reads_on  = 1'b0;
+    for (int unsigned index = 0; index < NumEvents; index++) begin
+      void'(tb_link_rx_pkg::define_event(evt_of(index), bc_of(index), 1'b1));
+    end
+    tb_link_rx_pkg::ev_release = NumEvents;
+    reads_on = 1'b0;
     in_enable = 1'b0;
     for (int unsigned link = 0; link < NumLinks; link++) link_in[link] = '0;
     rst_n = 1'b0;
@@ -430,6 +431,8 @@ module tb_link_burst;
     if (page_req != '0) error("spare pages still owed after the fill");
     reads_on = 1'b1;
     repeat (20) @(negedge clk);
+    if (tb_link_rx_pkg::ev_queued != NumEvents)
+      error($sformatf("%0d events queued before the burst", tb_link_rx_pkg::ev_queued));
 
     send_burst();
     fork
@@ -447,9 +450,9 @@ module tb_link_burst;
     if (free_queue.size() != 0 || free_count != page_count_t'(Cfg.NumPages - NumLinks * Cfg.SparePages))
       error($sformatf("%0d pages free at the end", free_count));
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      if (advanced[link] != NumEvents || closes_of[link] != NumEvents)
-        error($sformatf("link %0d: %0d advances, %0d closes", link, advanced[link], closes_of[link]
-              ));
+      if (u_exp.advanced[link] != NumEvents || closes_of[link] != NumEvents)
+        error($sformatf(
+              "link %0d: %0d advances, %0d closes", link, u_exp.advanced[link], closes_of[link]));
     end
     $display(
         "%s: %0d closes, at most %0d lines held by one link, closes taken at most %0d cycles after the closing word (link %0d)",

@@ -1,12 +1,14 @@
-// Model of the controller's event queue and copy bus for one link.
-module tb_link_exp (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               adv,
-    input  tev_pkg::link_pos_t pos,
+// Model of the controller's event queue and copy bus for links with the same mask.
+module tb_link_exp #(
+    parameter int unsigned NumLinks = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [NumLinks-1:0] adv,
+    input tev_pkg::link_pos_t [NumLinks-1:0] pos,
     output tev_pkg::link_exp_t exp,
-    input  logic               close_taken,      // a close was taken, its slot is free
-    input  int unsigned        bus_busy_percent  // cycles in which the bus serves others
+    input logic close_taken,  // a close was taken, its slot is free
+    input int unsigned bus_busy_percent  // cycles in which the bus serves others
 );
 
   import tb_link_rx_pkg::*;
@@ -14,11 +16,17 @@ module tb_link_exp (
 
   localparam int unsigned PosCount = 2 * NumSlots;
 
-  bit          slot_busy    [NumSlots];
+  bit slot_busy[NumSlots];
   int unsigned closes_taken;
+  int unsigned advanced[NumLinks];  // queue index of each link's expected event
+  bit bus_valid;
+  int unsigned bus_event;
+  int unsigned busy_run;  // cycles in a row given to other links, two at most
+  int unsigned serve_from;  // link asked first
 
   // QUEUE AND SLOT STATE FROM THE EVENT TABLE
   // Event k sits at queue position k modulo 16, as in the controller after reset.
+  // ev_advanced is the expected event of the link furthest behind.
   always_comb begin
     exp      = '0;
     exp.tail = tev_pkg::queue_pos_t'(ev_queued % PosCount);
@@ -35,16 +43,40 @@ module tb_link_exp (
   end
 
   // COPY BUS
-  // The event that enters the queue goes out in the next cycle if the link is at the
-  // tail or one event behind it. Otherwise an event
-  // the link asks for goes out, the expected one first, unless the bus serves other
-  // links in that cycle. An event on the bus is not sent again in the next cycle.
+  // The event that enters the queue goes out in the next cycle if a link is at the
+  // tail or one event behind it. Otherwise an event a link asks for goes out, the
+  // link's expected one first, unless the bus serves other links in that cycle. The
+  // links are served in turn. An event on the bus is not sent again in the next cycle.
   // While the expected event closes without a section, the event two ahead is sent
   // instead of it, and the next one only if that does not close the same way.
-  bit          bus_valid;
-  int unsigned bus_event;
-  bit          bus_served;  // the event on the bus was asked for by this link
-  int unsigned busy_run;  // cycles in a row given to other links, two at most
+  function automatic bit closes_at_once(int unsigned index);
+    return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
+  endfunction
+
+  // Event that the link asks for, the same rules as the controller's.
+  function automatic bit want_of(int unsigned link, output int unsigned want);
+    int unsigned at;
+    bit          skip_now;
+    bit          skip_next;
+    at        = advanced[link];
+    skip_now  = closes_at_once(at);
+    skip_next = closes_at_once(at + 1);
+    want      = 0;
+    if (pos[link].need_exp && at < ev_queued && !skip_now && !(bus_valid && bus_event == at)) begin
+      want = at;
+      return 1'b1;
+    end
+    if (pos[link].need_next && at + 1 < ev_queued && !(skip_now && skip_next) &&
+        !(bus_valid && bus_event == at + 1)) begin
+      want = at + 1;
+      return 1'b1;
+    end
+    if (skip_now && at + 2 < ev_queued && !(bus_valid && bus_event == at + 2)) begin
+      want = at + 2;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // QUEUE
   // An event enters the queue when a slot is free. A slot is free again once the
@@ -58,21 +90,32 @@ module tb_link_exp (
       closes_taken <= 0;
       bus_valid    <= 0;
       bus_event    <= 0;
-      bus_served   <= 0;
       busy_run     <= 0;
+      serve_from   <= 0;
+      for (int unsigned link = 0; link < NumLinks; link++) advanced[link] <= 0;
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
       int unsigned free_slot;
       bit          found;
       int unsigned want;
       bit          wanted;
-      bit          skip_now;
-      bit          skip_next;
-      if (adv) begin
-        if (ev_advanced >= ev_queued) error("adv without an expected event");
-        ev_advanced <= ev_advanced + 1;
+      int unsigned served;
+      bit          near_tail;
+      int unsigned lowest;
+      lowest = ev_queued;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        int unsigned at;
+        at = advanced[link];
+        if (adv[link]) begin
+          if (at >= ev_queued) error($sformatf("link %0d: adv without an expected event", link));
+          at++;
+          advanced[link] <= at;
+        end
+        if (at < lowest) lowest = at;
+        if (int'(pos[link].pos) != int'(advanced[link] % PosCount))
+          error($sformatf("link %0d: position off the model", link));
       end
-      if (int'(pos.pos) != int'(ev_advanced % PosCount)) error("link position off the model");
+      ev_advanced <= lowest;
       found = 1'b0;
       free_slot = 0;
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -87,35 +130,32 @@ module tb_link_exp (
         closes_taken <= closes_taken + 1;
       end
 
-      // the same rules as the controller's, with the expected event first
-      skip_now = ev_advanced < ev_queued && (!ev_enabled[ev_advanced] || ev_timed_out[ev_advanced]);
-      skip_next = ev_advanced + 1 < ev_queued &&
-          (!ev_enabled[ev_advanced+1] || ev_timed_out[ev_advanced+1]);
       wanted = 1'b0;
-      want = 0;
-      if (pos.need_exp && ev_advanced < ev_queued && !skip_now &&
-          !(bus_valid && bus_event == ev_advanced)) begin
-        wanted = 1'b1;
-        want   = ev_advanced;
-      end else if (pos.need_next && ev_advanced + 1 < ev_queued && !(skip_now && skip_next) &&
-                   !(bus_valid && bus_event == ev_advanced + 1)) begin
-        wanted = 1'b1;
-        want   = ev_advanced + 1;
-      end else if (skip_now && ev_advanced + 2 < ev_queued &&
-                   !(bus_valid && bus_event == ev_advanced + 2)) begin
-        wanted = 1'b1;
-        want   = ev_advanced + 2;
+      want   = 0;
+      served = 0;
+      for (int unsigned step = 0; step < NumLinks; step++) begin
+        int unsigned link;
+        int unsigned link_want;
+        link = (serve_from + step) % NumLinks;
+        if (!wanted && want_of(link, link_want)) begin
+          wanted = 1'b1;
+          want   = link_want;
+          served = link;
+        end
+      end
+      near_tail = 1'b0;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (advanced[link] == ev_queued || (pos[link].need_next && advanced[link] + 1 == ev_queued))
+          near_tail = 1'b1;
       end
 
-      bus_served <= 1'b0;
-      busy_run   <= 0;
+      busy_run <= 0;
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
         slot_busy[free_slot] <= 1'b1;
         ev_queued <= ev_queued + 1;
       end
-      if (found && ev_queued < ev_total && ev_queued < ev_release &&
-          (ev_advanced == ev_queued || (pos.need_next && ev_advanced + 1 == ev_queued))) begin
+      if (found && ev_queued < ev_total && ev_queued < ev_release && near_tail) begin
         bus_valid <= 1'b1;
         bus_event <= ev_queued;
       end else if (bus_busy_percent != 0 && busy_run < 2 && rng(
@@ -128,7 +168,7 @@ module tb_link_exp (
       end else if (wanted) begin
         bus_valid  <= 1'b1;
         bus_event  <= want;
-        bus_served <= 1'b1;
+        serve_from <= (served + 1) % NumLinks;
       end else begin
         bus_valid <= 1'b0;
       end
