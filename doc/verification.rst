@@ -329,8 +329,11 @@ taken for an event past its deadline, and ``top_link_dead_overdue`` and
 ``top_link_double_advance`` failed their own hand-computed counts because only four
 events of the default claim fit, which the tests then corrected and were not run
 again. The targets measured in that build: readout utilization 99.98 %, page
-efficiency 89.46 %. ``top_target_dead_time`` had not finished when this was written.
-The runs below are of the RTL before the close line.
+efficiency 89.46 %, and dead time 6.08 % against 6.01 % in the model (two independent
+stages 3.51 %), which passes its target, although the test then stopped on the
+``tev_counters`` assertion in its final counter checks. The dead time is higher than
+the 3.53 % before the close line because the claim and the reserve grew to 108 pages
+and the spares to four a link. The runs below are of the RTL before the close line.
 
 Before the close line, the last complete run was that of ``.ci/run`` on a fresh
 clone of the RTL of that time (see the README for its times). ``make coverage`` ran every test of
