@@ -4,7 +4,6 @@ rtl/common/tev_reset_sync.sv
 rtl/common/tev_clock_gate.sv
 rtl/common/tev_gated_reg.sv
 rtl/common/tev_fifo.sv
-rtl/common/tev_gated_fifo.sv
 rtl/common/tev_rr_arb.sv
 rtl/common/tev_ram_sp.sv
 rtl/common/tev_ram_1r1w.sv

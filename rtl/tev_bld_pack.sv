@@ -91,9 +91,10 @@ module tev_bld_pack #(
   logic                                         fifo_ready;
   logic       [$clog2(Cfg.ReadDataDepth+1)-1:0] line_level;
 
-  tev_gated_fifo #(
-      .Depth (Cfg.ReadDataDepth),
-      .data_t(line_data_t)
+  tev_fifo #(
+      .Depth       (Cfg.ReadDataDepth),
+      .data_t      (line_data_t),
+      .GatedEntries(1'b1)
   ) u_read_data (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -138,9 +138,10 @@ module tev_rdo #(
   logic      [$clog2(Cfg.OutFifoDepth+1)-1:0] fifo_level;
   logic                                       offered_q;  // word on offer, not yet taken
 
-  tev_gated_fifo #(
-      .Depth (Cfg.OutFifoDepth),
-      .data_t(rdo_word_t)
+  tev_fifo #(
+      .Depth       (Cfg.OutFifoDepth),
+      .data_t      (rdo_word_t),
+      .GatedEntries(1'b1)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),

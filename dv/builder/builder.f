@@ -2,7 +2,7 @@ rtl/tev_pkg.sv
 rtl/common/tev_crc_pkg.sv
 rtl/common/tev_clock_gate.sv
 rtl/common/tev_gated_reg.sv
-rtl/common/tev_gated_fifo.sv
+rtl/common/tev_fifo.sv
 rtl/tev_bld_fetch.sv
 rtl/tev_bld_lines.sv
 rtl/tev_bld_pack.sv

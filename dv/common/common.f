@@ -1,4 +1,6 @@
 rtl/common/tev_crc_pkg.sv
+rtl/common/tev_clock_gate.sv
+rtl/common/tev_gated_reg.sv
 rtl/common/tev_fifo.sv
 rtl/common/tev_rr_arb.sv
 rtl/common/tev_ram_sp.sv

@@ -3,7 +3,6 @@ rtl/common/tev_crc_pkg.sv
 rtl/common/tev_clock_gate.sv
 rtl/common/tev_gated_reg.sv
 rtl/common/tev_fifo.sv
-rtl/common/tev_gated_fifo.sv
 rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv

@@ -109,9 +109,10 @@ module tb_clock_gate;
   word_t                       out_data;
   logic  [$clog2(Depth+1)-1:0] level;
 
-  tev_gated_fifo #(
-      .Depth (Depth),
-      .data_t(word_t)
+  tev_fifo #(
+      .Depth       (Depth),
+      .data_t      (word_t),
+      .GatedEntries(1'b1)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,7 +1,8 @@
-// Flop FIFO with valid/ready on both sides.
+// Flop FIFO with valid/ready on both sides, its entries on plain or gated clocks.
 module tev_fifo #(
     parameter int unsigned Depth = 4,
     parameter type data_t = logic [7:0],
+    parameter bit GatedEntries = 1'b0,  // each entry a tev_gated_reg
     localparam int unsigned LevelWidth = $clog2(Depth + 1)
 ) (
     input  logic                   clk,
@@ -36,9 +37,26 @@ module tev_fifo #(
   assign pop       = out_valid && out_ready;
 
   // STORAGE
-  always_ff @(posedge clk) begin
-    if (push) begin
-      entries[write_ptr] <= in_data;
+  // A gated entry is clocked only in the cycle it is written, so its flops need no
+  // write-enable multiplexer. Its gate is larger than the multiplexer of one bit.
+  if (GatedEntries) begin : g_gated
+    for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+      localparam logic [PtrWidth-1:0] Index = PtrWidth'(entry);
+
+      tev_gated_reg #(
+          .data_t(data_t)
+      ) u_entry (
+          .clk   (clk),
+          .enable(push && write_ptr == Index),
+          .d     (in_data),
+          .q     (entries[entry])
+      );
+    end
+  end else begin : g_plain
+    always_ff @(posedge clk) begin
+      if (push) begin
+        entries[write_ptr] <= in_data;
+      end
     end
   end
 
@@ -85,5 +103,9 @@ module tev_fifo #(
 
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data))
   else $error("tev_fifo: output dropped or changed before it was taken");
+
+  // The entry written in a cycle holds the pushed word from the next cycle on.
+  assert property (push |=> entries[$past(write_ptr)] == $past(in_data))
+  else $error("tev_fifo: pushed word not stored");
 
 endmodule
