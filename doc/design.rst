@@ -537,6 +537,12 @@ reset, so they keep an enable on ``clk``. The PDK has no flop without reset, so 
 hierarchical unit synthesis gives every ``tev_gated_reg`` its own tie cell for the
 reset pin, about 250 um2 a link.
 
+``tev_fifo`` holds its entries in ``tev_gated_reg`` when its ``GatedEntries``
+parameter is set, as the read-data FIFO of the builder and the readout FIFO do. The
+parameter is clear by default, so the prefetch queue of the page allocator (4 x 9
+bits) keeps flops behind a write-enable multiplexer. The FIFO tests
+``fifo_random_s1`` and ``fifo_random_s2`` run both forms at depths 1, 3 and 4.
+
 A gate enable must settle before the clock goes low, and the block placement missed
 that on the links' enables that came through the header check and the arbiter's
 ready. Every enable in a link now comes from flops through a few gates, and most of
@@ -565,8 +571,9 @@ PDK's cell model itself. Its Verilator tests use a copy of the cell library in w
 flop and latch primitives are replaced, because Verilator 5.052 turns those primitives
 into blocking assignments that race between flops on one clock. The unit
 tests ``link_clock_gate`` and ``link_clock_gate_cell`` compare the latch model, both
-forms of the register and the gated FIFO with an enable flop and a queue model,
-and pulse the enable while ``clk`` is high to check that the latch hides it.
+forms of the register and the gated form of ``tev_fifo`` with an enable flop and a
+queue model, and pulse the enable while ``clk`` is high to check that the latch hides
+it.
 
 Flops
 ~~~~~

@@ -24,14 +24,14 @@ Test areas
      - device under test
      - expected values from
    * - ``dv/common``
-     - FIFO, round-robin arbiter, RAM model, CRC package
+     - FIFO with plain and gated entries, round-robin arbiter, RAM model, CRC package
      - queue models and CRC vectors computed with zlib
    * - ``dv/link_rx``
      - ``tev_link_rx``
      - a section model of the link rules, page allocator, memory and
        descriptor-store models with random backpressure. The ``link_clock_gate``
        tests compare ``tev_clock_gate``, both forms of ``tev_gated_reg`` and
-       ``tev_gated_fifo`` with an enable flop and a queue model
+       the gated form of ``tev_fifo`` with an enable flop and a queue model
    * - ``dv/mem``
      - ``tev_mem_arb`` with ``tev_page_alloc``; ``tev_desc_store``
      - line scoreboard keyed by page and line, a page-ownership map, link write

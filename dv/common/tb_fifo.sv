@@ -4,7 +4,7 @@ module tb_fifo;
 
   logic       clk;
   logic       rst_n;
-  logic [2:0] done;
+  logic [5:0] done;
 
   tev_tb_clock u_clock (.clk(clk));
 
@@ -12,27 +12,57 @@ module tb_fifo;
 
   // LANES
   tb_fifo_lane #(
-      .Depth(1)
-  ) u_depth1 (
+      .Depth(1),
+      .GatedEntries(1'b0)
+  ) u_plain_depth1 (
       .clk  (clk),
       .rst_n(rst_n),
       .done (done[0])
   );
 
   tb_fifo_lane #(
-      .Depth(3)
-  ) u_depth3 (
+      .Depth(3),
+      .GatedEntries(1'b0)
+  ) u_plain_depth3 (
       .clk  (clk),
       .rst_n(rst_n),
       .done (done[1])
   );
 
   tb_fifo_lane #(
-      .Depth(4)
-  ) u_depth4 (
+      .Depth(4),
+      .GatedEntries(1'b0)
+  ) u_plain_depth4 (
       .clk  (clk),
       .rst_n(rst_n),
       .done (done[2])
+  );
+
+  tb_fifo_lane #(
+      .Depth(1),
+      .GatedEntries(1'b1)
+  ) u_gated_depth1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[3])
+  );
+
+  tb_fifo_lane #(
+      .Depth(3),
+      .GatedEntries(1'b1)
+  ) u_gated_depth3 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[4])
+  );
+
+  tb_fifo_lane #(
+      .Depth(4),
+      .GatedEntries(1'b1)
+  ) u_gated_depth4 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[5])
   );
 
   // SEQUENCE

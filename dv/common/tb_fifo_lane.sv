@@ -1,5 +1,6 @@
 module tb_fifo_lane #(
     parameter int unsigned Depth = 4,
+    parameter bit GatedEntries = 1'b0,
     parameter int unsigned Transfers = 2000
 ) (
     input  logic clk,
@@ -25,8 +26,9 @@ module tb_fifo_lane #(
   logic  [LevelWidth-1:0] level;
 
   tev_fifo #(
-      .Depth (Depth),
-      .data_t(item_t)
+      .Depth       (Depth),
+      .data_t      (item_t),
+      .GatedEntries(GatedEntries)
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -47,7 +49,8 @@ module tb_fifo_lane #(
   logic        in_taken;
 
   function automatic void lane_fail(string reason);
-    fail($sformatf("depth %0d, cycle %0d: %s", Depth, cycle, reason));
+    fail($sformatf(
+         "%s depth %0d, cycle %0d: %s", GatedEntries ? "gated" : "plain", Depth, cycle, reason));
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
