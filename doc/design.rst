@@ -84,8 +84,11 @@ The area target is standard-cell area under 40 % of the SRAM macro area in
 budget per unit in area, at most 70,000 um2 for each link (receiver and injector
 lane) and 0.95 mm2 for everything else. The table gives the budget and the result of
 ``make synth`` with the settings of ``syn/config.mk`` (hierarchical, ABC area
-script), as printed by ``syn/area.sh``. The "before" column is the same synthesis of
-the RTL before the area work.
+script), as printed by ``syn/area.sh``. The "before" column is the synthesis of the
+previous pass, with the eight-deep queue of closes with data in every link. The
+"result" column includes the register stages that the whole-block placement asked
+for: the read capture beside each bank, the link clock-gate enables from flops, the
+APB response from flops and the registered pending counts.
 
 .. list-table::
    :header-rows: 1
@@ -97,76 +100,75 @@ the RTL before the area work.
      - flops
    * - one link receiver
      - 70,000 with its lane
-     - 90,500
      - 87,720
-     - 1,090
+     - 71,190
+     - 798
    * - one injector lane
      -
-     - 7,560
      - 7,600
+     - 5,830
      - 40
    * - control path (``tev_ctrl``)
      - 0.95 mm2 for all of these
-     - 338,600
      - 308,100
+     - 242,150
      - 1,779
    * - register file with counters
      -
-     - 352,000
      - 240,200 and a 256 x 16 macro
-     - 2,361
+     - 202,130 and a 256 x 16 macro
+     - 2,157
    * - builder
      -
-     - 169,200
      - 134,800
-     - 1,634
+     - 120,480
+     - 1,340
    * - memory arbiter
      -
-     - 158,600
      - 157,900
-     - 858
+     - 175,450
+     - 1,258
    * - trigger log
      -
-     - 40,600
      - 40,500
+     - 40,550
      - 437
    * - page allocator
      -
-     - 35,000
      - 35,100
-     - 266
+     - 34,880
+     - 267
    * - descriptor store
      -
-     - 31,900
      - 32,200
-     - 247
+     - 23,560
+     - 230
    * - readout interface
      -
-     - 38,500
      - 18,300
+     - 17,830
      - 139
    * - everything but links and lanes
      - 950,000
-     - 1,180,000
      - 972,700
+     - 862,650
      -
    * - whole block
      - 1,790,000 (40 % of the macros is 1,870,000)
-     - 2,360,000
      - 2,116,500
-     - 21,298
+     - 1,786,920
+     - 17,680
 
-The block is at 45.3 % of the macro area, so the target is missed. The links are the
-cause. Clock gates on the line FIFO, the record FIFO and the wide link registers and a
-cheaper bunch-counter mapping brought a link to 74,500 um2 with the old queue of
-four closes with data, but that queue had to grow to eight entries (see Close
-bound), which adds about 14,000 um2 a link. The eight entries take 21,300 um2 of
-each link. Outside the links the budget is nearly met, mostly by the counter
-macro, the trigger record read from the descriptor macros and a two-word readout
-FIFO. The next candidates are the closes with data (a CRC and a length per entry,
-which could be written to event memory behind the section instead of queued), the
-write crossbar of the memory arbiter (about 85,000 um2) and the per-link expected
-event multiplexers of the event controller (about 60,000 um2).
+The block is at 38.2 % of the macro area (4,677,163 um2 of macros in 27 instances),
+so the target is met with 0.08 mm2 to spare. The largest saving is the close line:
+the length, CRC and flags of a section with data go to line 0 of its first page, so
+the queue of eight closes with data left every link (see Closes). The event
+controller lost its twelve expected-event multiplexers to a copy bus (see Expected
+events), the builder its per-link descriptors, and the counters, register file and
+trigger receiver moved wide registers behind clock gates and sized the pending
+counts by the rate of their own events. The memory arbiter grew by the eight read
+captures (512 flops). A link with its lane is still 7,000 um2 over its own budget,
+which the rest of the block covers.
 
 Event memory
 ------------
