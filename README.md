@@ -88,22 +88,28 @@ of them. The CI share takes the eqy proofs of its rows marked `equivalent (prove
 - Twelve link receivers with header check against the expected event and the
   aligned bunch counter, idle skipping, resynchronisation on every HEADER, end
   markers, a per-link cap with truncation, a per-event link deadline, CRC-32,
-  packing into 64-bit lines through a four-deep line FIFO, stray-word counting, and
-  one ordered close path per link with room for a close with data per slot.
+  packing into 64-bit lines through a four-deep line FIFO, stray-word counting, a
+  close line (CRC, length and flags) written to line 0 of the first page of every
+  section with data, and one ordered close path per link with a record per slot.
 - Trigger sequence checker with the trigger inputs registered at the port, L1 and
   L2 windows and timeouts, thirteen violation codes with their actions, per-code
   counters, interrupt and halt mask.
-- Eight event slots, an ordered event queue in L1A order, per-link expected events,
-  and readout or discard commands to the builder strictly in order.
+- Eight event slots, an ordered event queue in L1A order, a registered copy bus from
+  which every link loads its expected event and the one after it, and readout or
+  discard commands to the builder strictly in order.
 - Busy two cycles after the L0 that crosses a threshold, from slot and page counts
   with reserves, L0s judged against busy as it was when they were presented, the
   trigger reaction time, and dead-time counters by cause.
 - 512 pages of 256 bytes striped over eight banks of 2048 x 64 bits, a free list of
-  eight residue rings with rotating grants, a prefetch queue, two spare pages per
+  eight residue rings with rotating grants, a prefetch queue, four spare pages per
   link, and a next-pointer table.
-- Bank arbiters that serve the fullest line FIFO first and hold read bursts.
-- Descriptor store in three 64 x 64 macros.
-- Three-stage event builder with discard walks and page frees, per-link CRC check,
+- Bank arbiters that serve the fullest line FIFO first and hold read bursts, with
+  the read data of each bank captured beside its macro.
+- Descriptor store in three 64 x 64 macros, holding the trigger record and the close
+  record of every section (first page, data bit, flags of a section without data).
+- Three-stage event builder that reads the close lines of the next event ahead of
+  its header and sends each link's CRC word after its END word, with discard walks
+  and page frees, per-link CRC check,
   and a builder reset that returns its pages and slot in a bounded time whatever the
   DAQ does; a readout interface with trailer, fragment CRC, backpressure, pause and
   abort trailers.
@@ -118,10 +124,12 @@ of them. The CI share takes the eqy proofs of its rows marked `equivalent (prove
   counter, overflow interrupt, freeze on halt, and the first violation kept whole.
 - APB4 register file with configuration locked while events are in flight, status,
   counters, FSM snapshots, register windows into the log and pattern RAMs, and the
-  interrupt. Register reads take one wait state and leave a flop; the link and
-  violation counters live in a 256 x 16 macro.
+  interrupt. Register reads take one wait state, and PRDATA, PREADY and PSLVERR
+  leave flops. The link and violation counters and the upper halves of the 32-bit
+  counters live in a 256 x 16 macro.
 - Clock gates behind a register wrapper on the FIFO entries and wide registers of the
-  links and the builder, so that those flops need no hold multiplexer.
+  links, the builder, the memory arbiter, the trigger receiver and the register file,
+  so that those flops need no hold multiplexer.
 
 ## Measured results
 
