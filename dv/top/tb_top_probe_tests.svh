@@ -314,7 +314,19 @@ endtask
 
 // HALT CLEAR IN CYCLE A, L0S IN A, A + 1 AND A + 2
 // busy keeps the halt through A + 1, so the first two L0s are L0_BUSY violations, and
-// the third finds busy low. All three are taken.
+// the third finds busy low. All three are taken. The L0 in A + k lowers the available
+// pages seen by busy in A + k + 2, and at the default cap the third leaves 140 pages
+// against a threshold of 216, so the page cause raises busy again in A + 4.
+localparam int unsigned HaltClearIdle = NumPages - LinkSparePages * NumLinks;
+
+function automatic logic [5:0] halt_clear_trace();
+  logic [5:0] trace;
+  trace = 6'b000111;
+  for (int index = 1; index < 3; index++)
+  trace[index+3] = HaltClearIdle - (index + 1) * DefaultClaim < DefaultClaim + DefaultPageReserve;
+  return trace;
+endfunction
+
 task automatic test_probe_halt_clear_edge();
   l0_fields_t orphan;
   l0_fields_t fields[3];
@@ -342,10 +354,11 @@ task automatic test_probe_halt_clear_edge();
     probe_write_at(clear_at, RegCmd, 32'h1 << CmdHaltClear, offset);
     probe_busy_trace(clear_at - 1, 6, trace);
   join
-  check(
-      trace[5:0] == 6'b000111, $sformatf(
-      "busy %06b in cycles A - 1 to A + 4 (A - 1 on the right), expected high to A + 1", trace[5:0]
-      ));
+  check(trace[5:0] == halt_clear_trace(), $sformatf(
+        "busy %06b in cycles A - 1 to A + 4 (A - 1 on the right), expected %06b",
+        trace[5:0],
+        halt_clear_trace()
+        ));
   for (int index = 0; index < 3; index++)
     probe_expect_message(TRIG_L0, fields[index].evt, clear_at + index);
 
@@ -401,8 +414,7 @@ task automatic test_probe_reserve_return();
   repeat (40) @(posedge clk);
   read_pages(free, available);
   check(available == ProbeLeft, $sformatf(
-        "available pages %0d with four events waiting for L1, expected %0d", available, ProbeLeft
-        ));
+        "available pages %0d with four events waiting for L1, expected %0d", available, ProbeLeft));
   check(busy, "stimulus: busy low with 32 available pages against a threshold of 140");
 
   // L1R in m, L0s in m + 1 and m + 2
