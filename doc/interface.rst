@@ -663,6 +663,7 @@ these bounds.
    * - the pages and slot of a discarded event
      - as above
      - ``64 + 20 P`` cycles after the builder takes the discard, with ``P`` its pages
+       counted as under Builder reset
    * - the rest of the pages and the slot of a fragment cut by a builder reset
      - cycle A + 1 of the reset
      - cycle D of the reset
@@ -673,8 +674,9 @@ section are taken from no page. The builder reads the close lines of an event ah
 of its payload, and it may read them while the fragment before it is still on the
 stream. These reads return no page and do not count in the 64 words.
 
-The builder takes the commands in queue order. It takes a discard no later than the
-latest of these: 48 cycles after its event is complete, the cycle in which it has
+The builder takes the commands in queue order. It takes none while it is held in
+reset, by ``rst_n`` or a run clear, or in the first cycle after that. It takes a discard no later than the latest
+of these: 48 cycles after its event is complete, the cycle in which it has
 taken the command before it, and the end of the last builder reset. It has taken a
 readout at the latest in the cycle in which the first word of its fragment is
 transferred.
@@ -863,8 +865,9 @@ fragment, and every other accepted event is sent whole and in order.
 The reset never waits for the DAQ. ``STATUS.BUILDER_RESET_ACTIVE`` falls at most
 ``200 + 20 P`` cycles after it rises, whatever ``rdo_ready`` and ``pause`` do, where
 ``P`` is the number of pages of the event whose fragment is cut and of the event
-being discarded (``ceil(len / 128)`` for each of their sections). ``P`` is at most
-384, so a builder reset takes at most 7,880 cycles. The abort trailer can still be
+being discarded (``ceil((len + 4) / 128)`` for each of their sections with data, the
+page of the close line included). ``P`` is at most 408, so a builder reset takes at
+most 8,360 cycles. The abort trailer can still be
 waiting on the stream when the reset is done.
 
 Link reset
@@ -1165,28 +1168,30 @@ The encodings of the states follow.
      - meaning
    * - 0
      - IDLE
-     - waiting for a command, holding the prepared readout until it starts, or,
-       once it has started, waiting until the packer has sent its sixth header word
-       (H5) or is held by the readout interface
+     - waiting for a command, between the steps of preparing the next readout, or
+       holding the prepared readout until it starts, and once it has started, until
+       the packer has sent H7 or the stream has been held for three cycles
    * - 1
      - PREFETCH
-     - asking for the trigger record of the next readout, or again for the
-       readout in progress when its header still needs the record
+     - asking for the trigger record of the next readout, after its close records
+       and close lines have been read, or again for the readout in progress when its
+       header still needs the record
    * - 2
      - PREFETCH_WAIT
      - waiting for the trigger record
    * - 3
      - LOAD
-     - reading the section descriptors of the readout that started
+     - reading the close records of the next three links of the next readout
    * - 4
      - WALK_READ
-     - discard, asking for the descriptors of the next three links
+     - discard, asking for the close records of the next three links
    * - 5
      - WALK_WAIT
-     - discard, waiting for those descriptors
+     - discard, waiting for those records
    * - 6
      - WALK
-     - discard, returning the pages of those links
+     - discard, reading the close line of each section with data and returning its
+       pages
    * - 7
      - WALK_ACK
      - discard, waiting to acknowledge
@@ -1236,14 +1241,13 @@ and flags in the bits above it.
      - payload and END words of a link
    * - 2:0
      - 3 CRC
-     - section CRC words
+     - the CRC word after the END word of a link
    * - 2:0
      - 4 EOF
      - handing the end of the fragment to the readout interface
    * - 3
      - 1
-     - the acknowledge waits for the line fetch to return the last pages, or for
-       the event fetch to finish reading the section descriptors
+     - the acknowledge waits for the line fetch to return the last pages
 
 .. list-table:: Readout interface
    :header-rows: 1
