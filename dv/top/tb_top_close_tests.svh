@@ -391,12 +391,17 @@ endtask
 // Eight events with their L1As one bunch apart, so that their link deadlines pass one
 // bunch apart. Links 3 and 9 are dead and close all eight back to back, while the
 // other links close short sections with data in the same cycles.
+localparam int unsigned OverdueSettle = 48 + 64 + 20 * NumLinks + 32;
+
 task automatic overdue_round(int last_margin);
   l0_fields_t fields[8];
   link_in_t words[$];
   longint start;
   longint l1a;
   int length;
+  // The last slot of the round before can come back 64 + 20 P cycles after its
+  // discard is taken (P is 12 pages here), so wait that out before the eight L0s.
+  repeat (OverdueSettle) @(posedge clk);
   start = now() + 2;
   l1a = start + 100;
   for (int index = 0; index < 8; index++) begin
