@@ -144,8 +144,8 @@ module tev_regs #(
     value.reaction_time = 16'd40;
     value.slot_reserve = 4'd1;
     value.page_reserve = 10'd108;  // one claim of twelve links at the default cap
-    for (int unsigned link = 0; link < NumLinks; link++) begin
-      value.cap[link] = 12'd1024;
+    for (int unsigned reset_link = 0; reset_link < NumLinks; reset_link++) begin
+      value.cap[reset_link] = 12'd1024;
     end
     return value;
   endfunction
