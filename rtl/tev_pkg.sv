@@ -248,13 +248,6 @@ package tev_pkg;
   } link_cur_t;
 
   // SECTIONS AND DESCRIPTORS
-  typedef struct packed {
-    page_t      first_page;  // meaningful when len is not zero
-    sec_len_t   len;         // payload words stored
-    crc_t       crc;         // over stored payload and two END words
-    sec_flags_t flags;
-  } sec_desc_t;
-
   // Record of a close, kept in the descriptor store. The length, CRC and flags of a
   // section with data are in its close line instead.
   typedef struct packed {
@@ -316,17 +309,6 @@ package tev_pkg;
   typedef logic [2:0][DescRowWidth-1:0] desc_rows_t;
 
   typedef struct packed {desc_rows_t rows;} desc_rd_rsp_t;
-
-  function automatic logic [DescRowWidth-1:0] pack_sec_desc(sec_desc_t desc);
-    logic [DescRowWidth-1:0] row;
-    row = '0;
-    row[$bits(sec_desc_t)-1:0] = desc;
-    return row;
-  endfunction
-
-  function automatic sec_desc_t unpack_sec_desc(logic [DescRowWidth-1:0] row);
-    return row[$bits(sec_desc_t)-1:0];
-  endfunction
 
   function automatic desc_rows_t pack_trig_rec(trig_rec_t rec);
     logic [3*DescRowWidth-1:0] flat;
