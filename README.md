@@ -53,7 +53,7 @@ the coverage target is missed. `make test` runs the same tests without coverage.
 | `make synth` | OpenROAD-flow-scripts synthesis of `tev_top` with `syn/config.mk` and the area figure (outside CI) |
 | `make sta` | pre-placement timing of the `make synth` netlist at the slow and fast corners with OpenROAD (`syn/sta.sh`, outside CI) |
 | `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, the cell test `gls_cells` in Icarus and Verilator, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI, about 11 minutes) |
-| `make pnr` | OpenROAD-flow-scripts layout of `tev_top` with `syn/pnr.mk` to routing and the final reports, then `syn/pnr_report.sh` (outside CI, hours) |
+| `make pnr` | OpenROAD-flow-scripts layout of each unit of `tev_top` alone (`UNIT=` selects one or more) with `syn/pnr.mk` and `syn/constraint.sdc` to routing and the final reports, then `syn/pnr_report.sh`, one row per unit (outside CI, up to an hour a unit) |
 | `make coverage` | every test of `make test` with line coverage and the cover points of the RTL and the testbenches |
 
 `.ci/run` checks the tools of the machine image, installs the Debian packages it
@@ -62,26 +62,23 @@ needs when they are missing (ccache among them), and runs `make lint`,
 prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
-120 minutes on a two-core machine. `.ci/run` on a fresh clone of the previous
-revision took 106.7 core-minutes on the quiet 8-core build machine. The targets
-changed since were measured one at a time on the same machine while other builds
-loaded it (load average 14 to 20), with the CPU accounting of `.ci/run` (bash
-`times`), so these figures are high and no complete `.ci/run` has been run on this
-revision yet. The `tb_top` build ran past the 20-minute build limit of `dv/run.sh`
-in both full coverage runs under that load, so `make coverage` now gives its builds
-an hour and the top-level tests were not timed:
+120 minutes on a two-core machine. The figures below come from `.ci/run` on a fresh
+clone of this revision before its last test fixes (the halt-clear probe, the overdue
+rounds and the list of known issues), with an empty HOME, on the 8-core build
+machine while other builds loaded it for part of the run:
 
-| target | CPU time, previous revision (quiet) | CPU time, this revision (measured under load) |
+| target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 0.2 core-minutes | not measured again (unchanged) |
-| `make coverage` | 53.8 core-minutes (220 tests) | unit testbenches and their 147 tests 16.5 core-minutes (20.0 for the previous revision under the same load, `dv/coverage.sh -j 2`), `tb_top` build 21.7 core-minutes (`dv/run.sh -b`), 73 top-level tests not measured |
-| `make elab` | 0.2 core-minutes | not measured again (unchanged) |
-| `make formal` | 4.1 core-minutes | not measured again (unchanged) |
-| `make mutants-ci` | 48.4 core-minutes | 32.8 core-minutes in 38 minutes (`mut/run.sh -e 4 -p -j 1`, 35 rows: 33 killed, 2 equivalent) |
+| `make lint` | 22 s | 0.3 core-minutes |
+| `make coverage` | 38 minutes | 67.5 core-minutes (232 tests) |
+| `make elab` | 12 s | 0.2 core-minutes |
+| `make formal` | 4 minutes | 4.4 core-minutes |
+| `make mutants-ci` | 19 minutes | 48.3 core-minutes (35 rows) |
 
-CI runs every fourth row of the mutant table (35 of 140) and `make mutants` runs all
-of them. The CI share takes the eqy proofs of its rows marked `equivalent (proved)`
-(M077 and M097) as given, and `make mutants` runs every proof again.
+CI runs every fourth row of the mutant table and `make mutants` runs all of them.
+The CI share takes the eqy proofs of its rows marked `equivalent (proved)` as given,
+and `make mutants` runs every proof again. Mutant testbenches are built once on the
+clean copy, and only the tests that killed a mutant are run there again.
 
 ## Features
 
@@ -133,34 +130,36 @@ of them. The CI share takes the eqy proofs of its rows marked `equivalent (prove
 
 ## Measured results
 
+The figures are of this revision unless a row says otherwise.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.90 % | `make test` (`top_target_rdo_util`) |
-| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.98 % | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 3.53 % | `make test` (`top_target_dead_time`) |
-| the same, reference model on the same trigger sequence | within 1 point of the measurement | 3.46 % | `make test` (`top_target_dead_time`) |
-| the same, two independent stages (for comparison) | none | 2.18 % | `make test` (`top_target_dead_time`) |
-| `busy` outside the model's window, every top-level test | never | never | `make test` |
-| standard-cell area against SRAM macro area | below 40 % | 45.3 % (2.120 mm2 of cells, 4.677 mm2 of macros, 21,298 flops) | `make synth` |
-| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +2.78 ns, 0 failing endpoints | `make sta` |
-| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +4.47 ns, 0 failing endpoints | `make sta` |
-| worst hold slack before placement, slow / fast corner | not negative after layout | -0.76 ns / -0.29 ns, 1,113 / 1,112 failing endpoints, all at SRAM inputs under an ideal clock | `make sta` |
-| RTL lines hit over every test (a line counts when every branch on it is hit) | at least 90 % | 98.3 % (2,307 of 2,348) | `make coverage` |
-| cover points of the test plan hit | all | 207 of 207 | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | 140 rows: 134 killed, 4 proved equivalent from reset with eqy (M063, M077, M097, M123), 2 waived (M011, M119) | `make mutants` |
-| proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (one bounded at 10 cycles) | `make formal` |
-| Murphi models of the page protocol and the slot pipeline | no error | no error (472,438 and 3,172 states) | `make model` |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.98 % | `make test` (`top_target_rdo_util`) |
+| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.08 % | `make test` (`top_target_dead_time`) |
+| the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
+| standard-cell area against SRAM macro area | below 40 % | 38.2 % (1.787 mm2 of cells, 4.677 mm2 of macros, 17,680 flops) | `make synth` |
+| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.226 ns, 0 failing endpoints | `make sta` |
+| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.956 ns, 0 failing endpoints | `make sta` |
+| worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,267 / 1,162 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
+| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 96.1 % (2,510 of 2,613) over the tests that passed in the `.ci/run` described under Build and test | `make coverage` |
+| cover points of the test plan hit | all | 215 of 217 in that run. The two points not hit (`link_timeout_zero`, `overdue_beside_data`) are hit only by two tests that fail as known issues, and are now waived for that reason | `make coverage` |
+| mutants killed or proved equivalent | all, at most two waived | CI share of this revision (35 rows): 29 killed, 2 proved equivalent in an earlier revision, 3 on lines that are gone, and M125 survived on a package function that nothing used any more, which was removed after the run. The table was not brought to the present RTL (Known issues) | `make mutants-ci` |
+| proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of the whole block: every net routed, no router DRC violation | all | not reached: global routing ended with 2,859 overflowing edges | `make pnr` |
-| worst setup slack after clock-tree synthesis, slow / fast corner | not negative | -1.572 ns (266 failing endpoints, TNS -78.2 ns) / +2.467 ns | `make pnr`, then `syn/pnr_report.sh WORK cts` |
-| worst hold slack after clock-tree synthesis and hold repair, slow / fast corner | not negative | +0.237 ns / +0.195 ns, 0 failing endpoints | `make pnr`, then `syn/pnr_report.sh WORK cts` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | `tev_rdo` signs off; four units miss setup; six units not laid out on this RTL (see Layout) | `make pnr` |
 
-`doc/design.rst` gives the area per unit against its budget (Area budget) and the
-four synthesis settings that were compared (Synthesis settings). `make sta` times
-the synthesized netlist with OpenROAD after a net repair for slew, capacitance and
+The busy fraction rose from 3.53 % before the close line, because the claim of a link
+grew to nine pages with its close line, the page reserve to 108 and the spares to four
+a link. `make sta` now times the netlist against the port budget of
+`syn/constraint.sdc` (Layout below), which is why its setup slack is lower than the
++2.78 ns of the previous revision. It runs after a net repair for slew, capacitance and
 fanout with wire-load estimates, without placement, and without recovery and removal
-checks, because reset nets are buffered only in placement.
+checks, because reset nets are buffered only in placement. `doc/design.rst` gives the
+area per unit against its budget (Area budget). `make synth` ran on this revision. `make sta` and `make gls`
+ran on the netlist of the revision before the gated FIFO was folded into `tev_fifo`,
+which synthesizes to the same cells.
 
 `make formal` proves at small sizes that the allocator never grants a page that is
 held and never loses one, with the free list in residue rings (k-induction), that
@@ -168,36 +167,71 @@ commands leave in L1A order (PDR), that a stored and decided head is freed withi
 bound (PDR), and that available pages equal free pages less unused claims and never
 go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). The depth of
 each bounded proof is in `doc/verification.rst`. `make model` runs the two Murphi
-models without errors; the page model includes run clear and the residue rings.
+models: no error (472,438 and 3,172 states), run on this revision; the page model keeps two spares a link at its small size, and the ownership protocol it checks does not depend on the number.
+
+### Layout
+
+The block has about 120,000 cells (`make synth`), more than a layout run routes in a few hours, and its one
+whole-block run stopped in global routing on local congestion. It is therefore laid
+out unit by unit, as the requirements allow past 40,000 cells: each unit of `tev_top`
+with its own macros, from one config (`syn/pnr.mk`) and one SDC
+(`syn/constraint.sdc`) that gives every port separate maximum and minimum delays
+(`doc/design.rst`, Layout). The link receiver and the injector lane are laid out once
+each. These runs used the RTL of the units as it is here, except where the row says
+otherwise.
+
+| unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow / fast | DRC | state |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `tev_rdo` | 1,692 | 258 x 258 | +0.210 / 0 / 0 | +1.562 / 0 / 0 | +0.242 / +0.067 | 0 | signed off (RTL before its FIFO became the gated form of `tev_fifo`, which synthesizes to the same cells) |
+| `tev_page_alloc` | 3,608 | 800 x 520 | -4.015 / -103.8 / 27 | -3.116 / -82.2 / 27 | +0.270 / +0.064 | 0 | missed, two attempts |
+| `tev_trig_log` | 3,875 | 900 x 380 | -4.618 / -131.0 / 33 | -2.948 / -6.9 / 9 | +0.279 / +0.068 | 0 | missed, one attempt |
+| `tev_pattern_lane` | 1,166 | 360 x 300 | -5.334 / -135.5 / 35 | -3.640 / -63.8 / 19 | +0.222 / +0.077 | 0 | missed, one attempt (RTL before the copy bus) |
+| `tev_recovery` | 155 | 150 x 150 | -3.524 / -61.3 / 21 | -2.915 / -56.2 / 21 | +0.227 / +0.096 | 0 | missed, two attempts |
+| `tev_link_rx`, `tev_mem_arb`, `tev_desc_store`, `tev_builder`, `tev_ctrl`, `tev_regs` | | | | | | | not laid out on this RTL |
+
+Every run routed every net with no DRC violation and met hold. Every setup miss is a
+path from an input port to an output port, or from macro read data to an output port,
+with no flop on it (for example `next_wr_valid` to `next_wr_ready` in the allocator,
+the log macro's read data to `win_rsp`, the requests to the pulses of the recovery
+controller). Under a budget that gives the other side of each port its share of the
+period such a path cannot meet timing, so each needs a register stage or a shorter
+handshake in the RTL. The figures come from `syn/pnr_report.sh` on the layouts of
+`make pnr UNIT=<unit>`.
 
 ## Release
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut: the layout misses two of its conditions, and the area target is missed.
+not cut: the layout of the units does not sign off, and a data-loss hazard of the
+expected-event copies is known.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
-| no known data corruption or hang | none known; every test of `make test` passes |
-| lint, test, coverage, elab, formal and mutants in CI | met by `.ci/run`, with its CPU time over the limit (Known issues) |
-| every mutant killed or proved equivalent, at most two waived | met by the last run of each row (`make mutants`, run in parts); the CI share of 35 rows ran on this revision |
-| targets of the requirements | readout utilization, page efficiency and busy fraction met; logic area missed |
+| no known data corruption or hang | not met: a link can give up a short section as stray while its copy of the expected event is late (Known issues) |
+| lint, test, coverage, elab, formal and mutants in CI | not met: the `.ci/run` above failed `make coverage` on three top-level tests, since fixed or listed, and on two stale coverage waivers, since corrected, and its CPU time is over the limit (Known issues) |
+| every mutant killed or proved equivalent, at most two waived | not shown for this revision: the table has not been brought to the present RTL (Known issues) |
+| targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
-| `make pnr` of the whole block (not at reduced sizes) from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation | not met: global routing stops on congestion |
-| no negative setup or hold slack at the slow and fast corners | not met: -1.572 ns of setup at the slow corner after clock-tree synthesis |
+| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: one unit of eleven signs off (Layout) |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Logic area is 45.3 % of the macro area against a target below 40 % (`make synth`, hierarchical synthesis with the ABC area script). | The links are the cause: 95,300 um2 each with the injector lane, against a budget of 70,000. Clock gates and a cheaper bunch mapping brought a link to 74,500 um2 with four queued closes with data, but the close bound needs eight (`link_rx_close_burst` makes four overflow), and the eight entries take 21,300 um2 of each link. Everything else is at 0.973 mm2 against 0.95 mm2. The per-unit table and the next candidates are in `doc/design.rst` (Area budget). |
-| `make pnr` does not finish. The second attempt (this RTL before the link-reset edge fix, which changes four lines of `tev_link_parse` and adds no flop; 179,700 cells, die 3.73 x 3.73 mm, 54 % utilization) got through floorplan, macro placement, power grid, timing-driven placement, clock tree and hold repair, and global routing then stopped with 2,859 overflowing edges after 30 congestion iterations and 30 more without the clock's routing rule. After clock-tree synthesis the slow corner misses setup by 1.572 ns on 266 endpoints; hold is met at both corners. The first attempt, on the RTL before the area work and with placement that was not timing-driven, reached detailed routing and ended there without an error; after global routing it missed setup by 4.17 ns on 9,877 endpoints. A run of the second attempt without timing-driven placement missed setup by 0.98 ns on 1,197 endpoints after clock-tree repair and was stopped in global routing to leave the machine to the timing-driven run. | The overflow is local: 20.8 % of the routing resource is used on average, and 1,708 of the 2,020 congested regions lie in one area of 1.0 x 0.5 mm, on nets of the descriptor-store read bus (`desc_rsp`), the builder, the trigger log and the pattern injector, mostly on Metal2. Spreading the cells there (a lower placement density, or the descriptor-store macros placed beside the builder) is the next step. The failing setup endpoints fall in four groups: the read capture of `tev_mem_arb` (51 endpoints, down to -1.57 ns), where an event-memory macro's read data, 9.0 ns after the clock at the slow corner, goes through the bank read multiplexer across the die, and a capture flop beside each bank macro would cost back the 448 flops the area work saved; the clock-gate enables of the links (35, -1.11 ns); the APB response (2, -1.06 ns); and the pending counts of the counter macro in `tev_counters` (144, -0.73 ns). Each needs a register stage in the RTL. The figures come from `syn/pnr_report.sh WORK cts` on the layout of `make pnr`. |
+| The expected-event copy bus lets a link lack its copy of an event for up to 25 cycles after the event became its expected event or the one after it (`doc/interface.rst`, Header check). A link that sends short sections back to back while other links ask for other events can then give up a section of five or more payload words as stray. | The bus carries one event a cycle and serves links at different queue positions in turn. No test has shown the loss, but the bound does not exclude it. The copy requests after a close need a priority that bounds the wait below the three cycles before the next header check, or the copy must come with the close. |
+| The reference model assumes that every copy of an expected event is present when a header is checked. | The specification allows the copy to be up to 25 cycles late, so a test whose headers meet that window could see the design give up a header that the model matches. The top-level tests pass with the design as it is. A model that fails every test whose headers fall inside the window would leave ten top-level tests undecided. |
+| `top_link_timeout_zero` fails (listed in `dv/known_issues.list`). | With `LINK_TIMEOUT` at 0 a header whose bunch word comes in the cycle after the L1A opens the section, which closes with TIMEOUT, where the specification's example makes the header stray. Main's RTL before this revision did the same. |
+| `top_random_errors_2` fails (listed). | After an L1 timeout with every other slot held, `busy` stays high two cycles past the cycle in which the specification frees the slot (its log entry), and the model frees that slot when the timeout is found instead. Both differ from the specification. |
+| `top_link_dead_overdue` fails (listed). | Each round of overdue events starts before the slots of the round before have come back, so the model cannot decide three L0s near the resource edge. The stimulus needs a wait before each round. |
+| The model judges a locked register write against `CTRL.RUN_EN` and `STATUS.RUN_IDLE` at the time of the write, while the specification (Register access) judges it in the setup phase with `CTRL.RUN_EN` of that cycle and the one before. | No top-level test writes a locked register in the cycle after the run is stopped, where the two differ. `regs_lock_edge` tests the rule in the register file's own testbench. |
+| The mutant table has rows whose recorded line or text no longer matches the RTL, in the units rewritten in this revision, and the eqy wrappers of M077, M097 and M123 in `mut/eqy/` were written for the interfaces before the close line. | `mut/run.sh` reports a row whose text is gone as GONE without failing, and `make mutants-ci` takes the proofs as given. `make mutants`, which proves them again, fails on those wrappers until they are rewritten. The table was not re-anchored and extended over the present RTL in this revision. |
+| The units but `tev_rdo` miss setup in their own layout, and six units were not laid out on this RTL. | Each miss is a path from an input port to an output port, or from macro read data to an output port, with no flop (Layout). Each needs a register stage or a shorter handshake in the RTL. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
-| The descriptor store addresses section rows as `slot << log2(LinksPerMacro) + index`, which overlaps the trigger rows when the link count makes `LinksPerMacro` other than a power of two. | The block has twelve links (four per macro), so its addresses are correct; other link counts are not supported. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| CI took 106.7 core-minutes on the quiet build machine (37 minutes on eight cores), and 118.0 in a run beside a gate-level build, against a limit of 100 and an aim of half an hour, and it runs only every fourth mutant. | The two eqy proofs added to the mutant share take about 8.5 core-minutes, and the 16 new top-level tests and the coverage run grew the test time. The `tb_top` builds and the 2,000-event dead-time run take a third of the test time, and coverage adds about a third. The share of each was not broken down further. |
+| `builder_run_clear` fails with "event 0 taken twice" when run with `+SEED=6` (the listed seed passes). | Found by a probe with another seed on the RTL before this revision and not analysed. |
+| `.ci/run` took 120.6 core-minutes of CPU time against a limit of 100 (table under Build and test), and it has not run to the end on this exact revision. | `make coverage` took 67.5 core-minutes, of which the coverage build of `tb_top` is about 22 and the 81 top-level tests under coverage most of the rest. The machine was loaded during part of the run. The last test and waiver fixes came after the run and were checked by running the changed tests alone. |
 
-`dv/known_issues.list` is empty: every test of `make test` passes. A listed test that
-passes fails the run, so the list stays current.
+`dv/known_issues.list` holds the three failing top-level tests above. A listed test
+that passes fails the run, so the list stays current.
