@@ -63,8 +63,9 @@ prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine. The figures below come from `.ci/run` on a fresh
-clone of this revision before its last test fixes (the halt-clear probe, the overdue
-rounds and the list of known issues), with an empty HOME, on the 8-core build
+clone of this revision before its last fixes (the halt-clear probe, the overdue
+rounds, the coverage waivers, the list of known issues and an unused package type
+removed), with an empty HOME, on the 8-core build
 machine while other builds loaded it for part of the run:
 
 | target | wall time | CPU time |
