@@ -14,7 +14,7 @@ space := $(subst ,, )
 
 export BUILD_DIR := $(BUILD)
 
-.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta gls pnr clean
+.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta budget gls pnr clean
 
 help:
 	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
@@ -29,6 +29,7 @@ help:
 	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [-p] [ID...]  runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenSTA at the slow and fast corners on the netlist of make synth"
+	@echo "make budget      port delays of every unit of make pnr from the make synth netlist, into syn/port_budget.txt"
 	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
 	@echo "make pnr         ORFS layout of every unit (UNIT=name picks one) with syn/pnr.mk, in $(BUILD)/pnr/UNIT"
 	@echo "make clean       remove $(BUILD)/"
@@ -129,6 +130,12 @@ SYNTH_NETLIST := $(abspath $(BUILD))/syn/results/ihp-sg13g2/tev/base/1_2_yosys.v
 sta:
 	@test -s "$(SYNTH_NETLIST)" || { echo "sta: no netlist, run make synth first"; exit 1; }
 	DESIGN_NAME=$(TOP) syn/sta.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/sta
+
+# Port budget of the units that make pnr lays out, from the timing of the netlist of
+# make synth. The table is committed, so make pnr runs without it.
+budget:
+	@test -s "$(SYNTH_NETLIST)" || { echo "budget: no netlist, run make synth first"; exit 1; }
+	BUDGET_UNITS="$(PNR_UNITS)" syn/budget.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/budget
 
 # GATE-LEVEL SIMULATION
 # The reset test runs in Icarus Verilog, the top-level tests in Verilator, and the cell

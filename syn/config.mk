@@ -11,6 +11,8 @@ export PLATFORM = ihp-sg13g2
 
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter %.sv,$(shell cat $(REPO_DIR)/rtl/tev.f)))
 export SDC_FILE = $(REPO_DIR)/syn/constraint.sdc
+# Port delays of a unit laid out alone (make budget).
+export PORT_BUDGET = $(REPO_DIR)/syn/port_budget.txt
 
 # SYNTHESIS
 # Concurrent assertions use default clocking, which the Slang frontend reads as timing.

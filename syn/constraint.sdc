@@ -4,12 +4,12 @@ set clk_period 12.5
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # PORT BUDGET
-# A path between units is given 2.5 ns in the sending unit from the clock edge to its
-# port, 2.5 ns of wire and clock skew, and 7.5 ns in the receiving unit, so an input
-# arrives at 5.0 ns and an output must leave the receiver its 7.5 ns. For hold, the
-# other end is a flop of the neighbouring unit beside the port. Its clock arrives at
-# least 0.3 ns after the edge when it launches (0.5 ns with its clock-to-output) and at
-# most 0.5 ns after the edge when it captures.
+# The ports of tev_top get a fixed budget. A path there is given 2.5 ns in the sending
+# unit from the clock edge to its port, 2.5 ns of wire and clock skew, and 7.5 ns in the
+# receiving unit, so an input arrives at 5.0 ns and an output must leave the receiver
+# its 7.5 ns. For hold, the other end is a flop of the neighbouring unit beside the port.
+# Its clock arrives at least 0.3 ns after the edge when it launches (0.5 ns with its
+# clock-to-output) and at most 0.5 ns after the edge when it captures.
 set input_max [expr {$clk_period * 0.4}]
 set input_min 0.5
 set output_max [expr {$clk_period * 0.8}]
@@ -27,6 +27,40 @@ set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# UNIT BUDGET
+# A unit laid out alone takes the maximum delay of each port from syn/port_budget.txt,
+# which syn/budget.sh derives from the timing of the whole block: an input arrives when
+# the other unit's logic delivers it, and an output leaves the other unit the time its
+# logic needs, each with 0.5 ns of wire between the units. A port that no timed path
+# crosses keeps the budget of tev_top. The minimum delays stay those above.
+if { $::env(DESIGN_NAME) ne "tev_top" } {
+  set ports_of [dict create]
+  foreach port [concat $data_inputs [all_outputs]] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+    dict lappend ports_of $base $port
+  }
+  set budget_file [open $::env(PORT_BUDGET)]
+  foreach line [split [read $budget_file] "\n"] {
+    if { [string match "#*" $line] || [llength $line] != 5 } {
+      continue
+    }
+    lassign $line unit port direction delay
+    if { $unit ne $::env(DESIGN_NAME) } {
+      continue
+    }
+    if { ![dict exists $ports_of $port] } {
+      error "port budget: $unit has no port $port"
+    }
+    set ports [dict get $ports_of $port]
+    if { $direction eq "input" } {
+      set_input_delay -max $delay -clock clk $ports
+    } else {
+      set_output_delay -max $delay -clock clk $ports
+    }
+  }
+  close $budget_file
+}
 
 # PORT DRIVE AND LOAD
 # Each port is driven by, or drives, a repeater of the wire between units.

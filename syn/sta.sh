@@ -10,7 +10,7 @@ platform=${FLOW_HOME:?FLOW_HOME not set}/platforms/ihp-sg13g2
 sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
 [[ -s $netlist ]] || { echo "sta: no netlist $netlist"; exit 1; }
 mkdir -p "$out"
-macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u)
+macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u || true)
 lefs="$platform/lef/sg13g2_tech.lef $platform/lef/sg13g2_stdcell.lef"
 for macro in $macros; do
   lefs="$lefs $sram/lef/$macro.lef"
@@ -30,6 +30,7 @@ for corner in slow fast; do
   done
   STA_CORNER=$corner STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist STA_OUT=$out \
     DESIGN_NAME=${DESIGN_NAME:-tev_top} SDC_FILE=$repo/syn/constraint.sdc \
+    PORT_BUDGET=$repo/syn/port_budget.txt \
     openroad -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$out/sta_$corner.log" 2>&1 || {
     echo "sta: OpenROAD failed at the $corner corner, see $out/sta_$corner.log"
     status=1
