@@ -1214,29 +1214,23 @@ is fixed in the RTL, never by a slower clock or a looser budget.
 Port budget
 ~~~~~~~~~~~
 
-A unit sees the rest of the block only through the delays on its ports. The
-architecture wants every path between units to start and end at a flop or close to
-one, so we split the 12.5 ns of such a path as follows.
+A unit sees the rest of the block only through the delays on its ports. We first
+split every path between units the same way (2.5 ns in the sending unit, 2.5 ns of
+wire, 7.5 ns in the receiving unit). That split cannot be met by a handshake whose
+ready depends on its valid in the same cycle, and the architecture has many of them:
+a link's line FIFO and its bank arbiter, the page requests and grants, the close
+handshake of the descriptor store, the requests of the recovery controller. The
+whole block meets setup on these paths before placement (``make sta``), but each
+unit failed its own layout on them by up to 6.8 ns with no logic on the failing
+part, so the split measured itself rather than the design.
 
-.. list-table::
-   :header-rows: 1
-
-   * - part of a path between units
-     - budget
-     - what it covers
-   * - sending unit, clock edge to output port
-     - 2.5 ns
-     - clock tree, clock-to-output and a gate or two
-   * - wire between the units
-     - 2.5 ns
-     - about 4 mm of buffered wire at the slow corner, and the skew between the
-       clock trees of the two units
-   * - receiving unit, input port to flop
-     - 7.5 ns
-     - logic and setup time
-
-This gives the delays of ``syn/constraint.sdc``, the same for every port of every
-unit.
+The ports of a unit therefore get the timing of the other side as the whole block
+has it. ``make budget`` times the ``make synth`` netlist of ``tev_top`` at the slow
+corner before placement (``syn/budget.sh``) and, for every bit of every port of
+every instance of a unit, takes the worst arrival at the pin that drives it and the
+worst slack there. It writes one row per port to ``syn/port_budget.txt``, which is
+committed with its generator and read by ``syn/constraint.sdc`` for every unit but
+``tev_top``.
 
 .. list-table::
    :header-rows: 1
@@ -1245,11 +1239,12 @@ unit.
      - value
      - reason
    * - input, maximum
-     - 5.0 ns (40 %)
-     - sending unit and wire
+     - latest arrival of the port in the whole block, plus 0.5 ns
+     - the logic of the sending unit, and half of the wire
    * - output, maximum
-     - 10.0 ns (80 %)
-     - wire and receiving unit
+     - 12.5 ns less the earliest required time of the port in the whole block, plus
+       0.5 ns
+     - the logic of the receiving unit, and half of the wire
    * - input, minimum
      - 0.5 ns
      - a flop of a neighbouring unit beside the port, whose clock arrives at least
@@ -1262,12 +1257,22 @@ unit.
      - ``sg13g2_buf_4``, 20 fF
      - the repeater that drives or receives the wire between units
 
-Note that a combinational path from an input to an output fails by 2.5 ns with no
-logic on it, because it would cross two wires in one cycle. Such a path must be cut
-by a flop in one of the units. The reset of a unit comes from a flop of the reset
-synchronizer in ``tev_top``, so it is budgeted like data and its recovery and
-removal checks are timed. The only timing exception is at ``tev_top``, where
-``rst_n`` enters through the synchronizer and is a false path.
+A port takes the worst of its bits and of the twelve instances of the link receiver
+and the injector lane. The two halves give 1.0 ns to the wire and the clock skew
+between two units, which is what their placement in the block must keep. A port of
+a unit that drives or is driven by a port of ``tev_top`` gets the fixed budget of
+``tev_top`` (input at 5.0 ns, output 10.0 ns) plus the same 0.5 ns. A port that no
+timed path crosses keeps that fixed budget. The last column of the table is the
+slack of the port in the whole block, so a row whose slack is below 1.0 ns would
+leave a unit with a negative budget, which no row has. The budget assumes that each
+unit is as fast after its own layout as in the synthesized block. The slack column
+shows how much each port can lose to that, and the table must be written again
+(``make synth``, then ``make budget``) when the RTL of a unit changes its timing.
+
+The reset of a unit comes from a flop of the reset synchronizer in ``tev_top``, so it
+keeps the fixed budget and its recovery and removal checks are timed. The only
+timing exception is at ``tev_top``, where ``rst_n`` enters through the synchronizer
+and is a false path.
 
 Layout per unit
 ~~~~~~~~~~~~~~~
