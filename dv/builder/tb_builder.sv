@@ -251,6 +251,7 @@ module tb_builder
   // sink
   logic [31:0] sink_words[$];
   bit sink_offered;
+  bit pause_sampled;  // pause at the last rising edge, the value that acts in this cycle
   int fragments_ok;
   int fragments_aborted;
   int fragments_mismatch;
@@ -672,10 +673,12 @@ module tb_builder
     end
 
     // commands
-    if (cmd_valid && cmd_ready) begin
+    if (cmd_valid && cmd_ready && mec_queue.size() == 0) begin
+      error("command taken with none on offer");
+    end else if (cmd_valid && cmd_ready) begin
       int event_id;
       event_id = mec_queue.pop_front();
-      if (event_id != -1 && ev_state[event_id] != EvCreated) begin
+      if (ev_state[event_id] != EvCreated) begin
         error($sformatf("event %0d taken twice", event_id));
       end
       if (cmd.slot != slot_t'(ev_slot[event_id])) error("command slot changed");
@@ -941,7 +944,7 @@ module tb_builder
         util_words++;
         util_last = cycle;
       end
-      if (rdo_word.first && pause && !sink_offered) begin
+      if (rdo_word.first && pause_sampled && !sink_offered) begin
         error("fragment started while pause was high");
       end
       if (rdo_word.first != (sink_words.size() == 0)) begin
@@ -1040,6 +1043,7 @@ module tb_builder
     end else begin
       model_step();
     end
+    pause_sampled = pause;
   end
 
   // SEQUENCING HELPERS
@@ -1617,6 +1621,7 @@ module tb_builder
     free_ready = 1'b0;
     rdo_ready = 1'b0;
     pause = 1'b0;
+    pause_sampled = 1'b0;
     desc_rsp_valid = 1'b0;
     mem_rsp_valid = 1'b0;
     next_rsp_valid = 1'b0;
