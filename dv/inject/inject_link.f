@@ -11,4 +11,6 @@ rtl/tev_link_rx.sv
 dv/common/tev_tb_clock.sv
 dv/common/tev_tb_report_pkg.sv
 dv/common/tev_tb_watchdog.sv
+dv/link_rx/tb_link_rx_pkg.sv
+dv/link_rx/tb_link_exp.sv
 dv/inject/tb_inject_link.sv

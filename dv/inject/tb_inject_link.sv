@@ -2,6 +2,12 @@ module tb_inject_link;
 
   import tev_pkg::*;
   import tev_tb_report_pkg::*;
+  import tb_link_rx_pkg::define_event;
+  import tb_link_rx_pkg::ev_total;
+  import tb_link_rx_pkg::ev_release;
+  import tb_link_rx_pkg::ev_rejected;
+  import tb_link_rx_pkg::ev_timed_out;
+  import tb_link_rx_pkg::ev_slot;
 
   localparam tev_cfg_t Cfg = TevCfgDefault;
   localparam int unsigned PatternWords = 256;
@@ -94,6 +100,18 @@ module tb_inject_link;
 
   tev_tb_watchdog #(.Cycles(3_000_000)) u_watchdog (.clk(clk));
 
+  // CONTROLLER SIDE
+  // The event queue and copy bus of the controller, fed from the event table.
+  tb_link_exp u_exp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adv             (adv),
+      .pos             (pos),
+      .exp             (exp),
+      .close_taken     (close_valid),
+      .bus_busy_percent(0)
+  );
+
   int unsigned cycle;
 
   // SPARE PAGES
@@ -116,7 +134,6 @@ module tb_inject_link;
   // The outcome of every played section at the receiver, from the fault table of the
   // specification.
   typedef struct {
-    slot_t       slot;
     evt_cnt_t    evt;
     bc_cnt_t     bc;
     bit          rejected;
@@ -125,7 +142,6 @@ module tb_inject_link;
   } event_t;
 
   typedef struct {
-    slot_t      slot;
     sec_len_t   len;
     sec_flags_t flags;
   } close_t;
@@ -136,18 +152,16 @@ module tb_inject_link;
   int unsigned counts_seen[8];
   int unsigned closes_seen;
   evt_cnt_t next_evt;
-  bit head_timed_out;
+  int unsigned head_at;  // event table index of queue[0]
   int unsigned end_cycle;
   bit next_waiting;
   int unsigned gaps_checked;
-  bit pushed;  // an event entered the queue in this cycle
   line_data_t line_zero[page_t];  // last line 0 written to each page
 
   function automatic close_t expected_close(event_t event_item);
     close_t   result;
     inj_ctl_t control;
     control = event_item.control;
-    result.slot = event_item.slot;
     result.len = '0;
     result.flags = '0;
     if (control.bad_header) begin
@@ -187,52 +201,6 @@ module tb_inject_link;
     return value;
   endfunction
 
-  // CONTROLLER SIDE
-  // Queue positions count the events pushed since reset. The event pushed in a
-  // cycle goes out on the copy bus in the next cycle if the receiver is at the tail
-  // or one behind it. Otherwise the bus carries a copy the receiver asks for.
-  localparam int unsigned PosCount = 2 * Cfg.NumSlots;
-
-  int unsigned head_at;  // queue position of queue[0]
-  bit          bus_valid;
-  event_t      bus_event;
-  int unsigned bus_at;
-
-  function automatic link_exp_t exp_of_queue();
-    link_exp_t value;
-    value = '0;
-    value.tail = queue_pos_t'((head_at + queue.size()) % PosCount);
-    foreach (queue[index]) begin
-      value.slots[(head_at+index)%Cfg.NumSlots] = queue[index].slot;
-      value.enabled[queue[index].slot]          = 1'b1;
-      value.rejected[queue[index].slot]         = queue[index].rejected;
-      value.timed_out[queue[index].slot]        = index == 0 && head_timed_out;
-    end
-    value.load_valid = bus_valid;
-    value.load_pos   = queue_pos_t'(bus_at % PosCount);
-    value.load_evt   = bus_event.evt;
-    value.load_bc    = bus_event.bc;
-    return value;
-  endfunction
-
-  function automatic void drive_bus(bit pushed);
-    bus_valid = 1'b0;
-    if (pushed && (int'(pos.pos) == int'((head_at + queue.size() - 1) % PosCount) ||
-                   (pos.need_next && int'(pos.pos) == int'((head_at + queue.size() - 2) % PosCount)))) begin
-      bus_valid = 1'b1;
-      bus_event = queue[queue.size()-1];
-      bus_at    = head_at + queue.size() - 1;
-    end else if (pos.need_exp && queue.size() != 0 && !head_timed_out) begin
-      bus_valid = 1'b1;
-      bus_event = queue[0];
-      bus_at    = head_at;
-    end else if (pos.need_next && queue.size() > 1) begin
-      bus_valid = 1'b1;
-      bus_event = queue[1];
-      bus_at    = head_at + 1;
-    end
-  endfunction
-
   // CLOCKED MODEL
   always @(posedge clk) begin
     if (rst_n) begin
@@ -261,19 +229,22 @@ module tb_inject_link;
         close_line_t close_line;
         sec_len_t    length;
         sec_flags_t  flags;
+        slot_t       expected_slot;
         if (closes_expected.size() == 0) fail("close without an expected section");
         expected = closes_expected.pop_front();
         // a section with data keeps its length and flags in its close line
         close_line = close_line_t'(line_zero[close.rec.first_page]);
         length = close.rec.has_data ? close_line.len : '0;
         flags = close.rec.has_data ? close_line.flags : close.rec.flags;
-        if (close.slot != expected.slot || length != expected.len || flags != expected.flags) begin
+        // closes come in queue order, each with the slot its event got at queue entry
+        expected_slot = slot_t'(ev_slot[closes_seen]);
+        if (close.slot != expected_slot || length != expected.len || flags != expected.flags) begin
           fail($sformatf(
                "close of slot %0d length %0d flags %02h, expected slot %0d length %0d flags %02h",
                close.slot,
                length,
                flags,
-               expected.slot,
+               expected_slot,
                expected.len,
                expected.flags
                ));
@@ -282,27 +253,21 @@ module tb_inject_link;
       end
 
       // the receiver closes the expected event; the next one shows from the next cycle
-      drive_bus(pushed);
-      pushed = 1'b0;
       if (adv) begin
         if (queue.size() == 0) fail("close without an expected event");
-        if (int'(pos.pos) != int'(head_at % PosCount)) fail("receiver position off the model");
         void'(queue.pop_front());
         head_at++;
-        head_timed_out = 1'b0;
         if (queue.size() != 0) queue[0].since = cycle;
       end else if (queue.size() != 0 && cycle - queue[0].since >= DeadlineCycles) begin
-        head_timed_out = 1'b1;
+        ev_timed_out[head_at] = 1'b1;
       end
       ctl <= (queue.size() != 0) ? queue[0].control : '0;
     end
   end
 
-  always_comb exp = exp_of_queue();
-
   task automatic push_event();
-    event_t fresh;
-    fresh.slot     = slot_t'(next_evt);
+    event_t      fresh;
+    int unsigned index;
     fresh.evt      = next_evt;
     fresh.bc       = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
     fresh.rejected = chance(15);
@@ -311,7 +276,9 @@ module tb_inject_link;
     next_evt++;
     closes_expected.push_back(expected_close(fresh));
     queue.push_back(fresh);
-    pushed = 1'b1;
+    index = define_event(fresh.evt, fresh.bc, 1'b1);
+    ev_rejected[index] = fresh.rejected;
+    ev_release = ev_total;
   endtask
 
   // SEQUENCE
@@ -326,10 +293,9 @@ module tb_inject_link;
       counts_expected[index] = 0;
       counts_seen[index] = 0;
     end
-    head_timed_out = 1'b0;
     head_at = 0;
-    bus_valid = 1'b0;
-    pushed = 1'b0;
+    ev_total = 0;
+    ev_release = 0;
     next_evt = evt_cnt_t'($urandom);
     orbit_len = bc_cnt_t'(pick(100, 3564));
     bc_offset = bc_cnt_t'(pick(0, int'(orbit_len) - 1));

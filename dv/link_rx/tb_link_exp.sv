@@ -81,8 +81,8 @@ module tb_link_exp #(
   // QUEUE
   // An event enters the queue when a slot is free. A slot is free again once the
   // close of its event has been taken, the earliest the controller could reuse it.
-  // The slot freed is the one the model predicts for that close, not the one the
-  // link reports.
+  // Closes come in queue order, so the slot freed is that of the model's next event
+  // to close, not the one the link reports.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_queued    <= 0;
@@ -125,8 +125,7 @@ module tb_link_exp #(
         end
       end
       if (close_taken) begin
-        if (closes_taken < expected_close.size())
-          slot_busy[expected_close[closes_taken].slot] <= 1'b0;
+        if (closes_taken < ev_queued) slot_busy[ev_slot[closes_taken]] <= 1'b0;
         closes_taken <= closes_taken + 1;
       end
 
