@@ -252,6 +252,7 @@ module tb_builder
   logic [31:0] sink_words[$];
   bit sink_offered;
   bit pause_sampled;  // pause at the last rising edge, the value that acts in this cycle
+  bit held_last_edge;  // rst_n or the run clear held the builder at the last rising edge
   int fragments_ok;
   int fragments_aborted;
   int fragments_mismatch;
@@ -673,6 +674,9 @@ module tb_builder
     end
 
     // commands
+    if (cmd_valid && cmd_ready && held_last_edge) begin
+      error("command taken in the first cycle after reset");
+    end
     if (cmd_valid && cmd_ready && mec_queue.size() == 0) begin
       error("command taken with none on offer");
     end else if (cmd_valid && cmd_ready) begin
@@ -1043,7 +1047,8 @@ module tb_builder
     end else begin
       model_step();
     end
-    pause_sampled = pause;
+    pause_sampled  = pause;
+    held_last_edge = !rst_n || !core_rst_n;
   end
 
   // SEQUENCING HELPERS
@@ -1622,6 +1627,7 @@ module tb_builder
     rdo_ready = 1'b0;
     pause = 1'b0;
     pause_sampled = 1'b0;
+    held_last_edge = 1'b1;
     desc_rsp_valid = 1'b0;
     mem_rsp_valid = 1'b0;
     next_rsp_valid = 1'b0;
