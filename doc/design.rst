@@ -1261,7 +1261,9 @@ A port takes the worst of its bits and of the twelve instances of the link recei
 and the injector lane. The two halves give 1.0 ns to the wire and the clock skew
 between two units, which is what their placement in the block must keep. A port of
 a unit that drives or is driven by a port of ``tev_top`` gets the fixed budget of
-``tev_top`` (input at 5.0 ns, output 10.0 ns) plus the same 0.5 ns. A port that no
+``tev_top`` (input at 5.0 ns, output 10.0 ns) with no wire of its own, because the
+unit is placed beside those pins and the fixed budget already holds the wire
+outside the block. A port that no
 timed path crosses keeps that fixed budget. The last column of the table is the
 slack of the port in the whole block, so a row whose slack is below 1.0 ns would
 leave a unit with a negative budget, which no row has. The budget assumes that each

@@ -41,6 +41,17 @@ proc driver_of {hier_pin parent} {
   return ""
 }
 
+# BLOCK PORTS
+# A unit pin on a net of a port of tev_top. Its unit sits at the edge of the block
+# beside the pin, and the block's own budget already holds the wire outside.
+proc at_block_port {hier_pin} {
+  set net [get_full_name [get_nets -of_objects $hier_pin]]
+  if {[string first "/" $net] >= 0 || [string first "\$" $net] >= 0} {
+    return 0
+  }
+  return [expr {[llength [get_ports -quiet $net]] > 0}]
+}
+
 # ARRIVAL AND SLACK
 # Worst arrival and worst slack at the driver. A top-level input has the block's own
 # input budget, and its slack is left out of the table.
@@ -106,11 +117,12 @@ foreach cell [get_cells -hierarchical *] {
       continue
     }
     lassign $timing arrival slack
+    set allowance [expr {[at_block_port $hier_pin] ? 0.0 : $wire}]
     if {$direction eq "input"} {
-      set delay [expr {$arrival + $wire}]
+      set delay [expr {$arrival + $allowance}]
       set key "$module $base input"
     } else {
-      set delay [expr {$period - ($arrival + $slack - $wire)}]
+      set delay [expr {$period - ($arrival + $slack - $allowance)}]
       set key "$module $base output"
     }
     if {[dict exists $budget $key]} {
