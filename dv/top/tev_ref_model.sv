@@ -1580,7 +1580,7 @@ module tev_ref_model
         foreach (windows[index].page_late[page]) windows[index].page_late[page] = late;
         windows[index].slot_late = late;
       end
-      taken_before = windows[index].readout ? windows[index].taken : windows[index].slot_late;
+      taken_before = windows[index].taken;
     end
   endtask
 
