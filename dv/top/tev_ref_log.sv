@@ -31,6 +31,7 @@ module tev_ref_log
     longint      run_cycles;   // cycles with RUN_EN since the last reset or run clear
     longint      ready_cycle;  // a timeout report waits until this model cycle
     bit          frozen;       // arrives while the log is frozen
+    int          id;           // model event of a timeout report
   } entry_t;
 
   // ENTRIES
@@ -83,33 +84,21 @@ module tev_ref_log
         cycle: tb_top.u_model.cycle,
         run_cycles: run_count,
         ready_cycle: tb_top.u_model.cycle,
-        frozen: tb_top.u_model.halted
+        frozen: tb_top.u_model.halted,
+        id: -1
     };
   endtask
 
   task automatic report(viol_code_e code, evt_cnt_t evt);
-    entry_t entry;
-    if (code == VIOL_L1_TIMEOUT || code == VIOL_L2_TIMEOUT) begin
-      entry = '{
-          code: code,
-          kind: 3'd0,
-          evt: evt,
-          bc: '0,
-          orbit: '0,
-          classes: '0,
-          cluster: '0,
-          cycle: tb_top.u_model.cycle,
-          run_cycles: run_count,
-          ready_cycle: tb_top.u_model.cycle + 1,
-          frozen: tb_top.u_model.halted
-      };
-      foreach (tb_top.u_model.events[id]) begin
-        if (tb_top.u_model.events[id].evt == evt) entry.bc = tb_top.u_model.events[id].bc;
-      end
-      timeouts.push_back(entry);
-    end else if (message_open && message_entry.code == 4'h0) begin
-      message_entry.code = code;
-    end
+    if (message_open && message_entry.code == 4'h0) message_entry.code = code;
+  endtask
+
+  // A timeout found in cycle n waits from n + 2
+  task automatic report_timeout(viol_code_e code, int id, evt_cnt_t evt, bc_cnt_t bc,
+                                longint ready);
+    timeouts.push_back('{code: code, kind: 3'd0, evt: evt, bc: bc, orbit: '0, classes: '0,
+                       cluster: '0, cycle: tb_top.u_model.cycle, run_cycles: run_count,
+                       ready_cycle: ready, frozen: tb_top.u_model.halted, id: id});
   endtask
 
   // The time stamp restarts at the end of a run clear
@@ -138,6 +127,7 @@ module tev_ref_log
       entry.cycle = tb_top.u_model.cycle;
       entry.run_cycles = run_count;
       made = 1;
+      tb_top.u_model.timeout_entered(viol_code_e'(entry.code), entry.id, entry.evt);
     end
     message_open = 0;
     if (tb_top.u_model.run_en) run_count++;

@@ -150,6 +150,8 @@ module tev_ref_model
   // TRIGGER STATE
   int l1_pending[$];
   int l2_pending[$];
+  int timeout_claim[int];  // timed-out events whose log entry waits: claim held, -1 at L2
+  bit slot_deferred[int];  // discarded before the entry of their L2 timeout
   int order[$];  // L1A order, not yet published
   int builder_queue[$];  // L1A order, not yet done by the builder
   bit first_l0;
@@ -333,6 +335,7 @@ module tev_ref_model
   realtime last_step_time;
   longint cycle;
   longint bunch;
+  longint strobes_before;  // bunch before this cycle's strobe
   bit sync_first;
   bit sync_second;
   bit filled;
@@ -403,6 +406,10 @@ module tev_ref_model
 
   task automatic violation(viol_code_e code, evt_cnt_t evt = '0);
     tb_top.u_ref_log.report(code, evt);
+    count_violation(code, evt);
+  endtask
+
+  task automatic count_violation(viol_code_e code, evt_cnt_t evt);
     if (debug) $display("MODEL cycle %0d: violation %0d evt %06h", cycle, code, evt);
     if (viol_count[code] < 16'hFFFF) viol_count[code]++;
     set_irq(IrqViolation);
@@ -487,6 +494,8 @@ module tev_ref_model
     data_close_cycle = -100;
     l1_pending.delete();
     l2_pending.delete();
+    timeout_claim.delete();
+    slot_deferred.delete();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -932,10 +941,43 @@ module tev_ref_model
   endtask
 
   task automatic end_at_l1(int id);
-    l1_claim_now += events[id].claim_left;
-    claim_out -= events[id].claim_left;
-    in_flight--;
+    release_at_l1(events[id].claim_left);
     events.delete(id);
+  endtask
+
+  task automatic release_at_l1(int claim);
+    l1_claim_now += claim;
+    claim_out -= claim;
+    in_flight--;
+  endtask
+
+  // A timeout counts, halts and frees its slot only when its log entry is made
+  task automatic timeout_found(viol_code_e code, int id, longint found);
+    tb_top.u_ref_log.report_timeout(code, id, events[id].evt, events[id].bc, found + 2);
+    if (debug)
+      $display("MODEL cycle %0d: timeout %0d of evt %06h found", cycle, code, events[id].evt);
+    if (code == VIOL_L1_TIMEOUT) begin
+      timeout_claim[id] = events[id].claim_left;
+      events.delete(id);
+    end else begin
+      timeout_claim[id] = -1;
+      reject_event(id);
+    end
+  endtask
+
+  // Called by the log model in the cycle of the entry
+  task automatic timeout_entered(viol_code_e code, int id, evt_cnt_t evt);
+    int index;
+    count_violation(code, evt);
+    if (!timeout_claim.exists(id)) return;  // dropped by a run clear
+    if (timeout_claim[id] >= 0) release_at_l1(timeout_claim[id]);
+    timeout_claim.delete(id);
+    if (slot_deferred.exists(id)) begin
+      slot_deferred.delete(id);
+      in_flight--;
+      index = window_of(id);
+      if (index >= 0) windows[index].slot_nominal = 1;
+    end
   endtask
 
   task automatic accept_l1(int id);
@@ -1071,10 +1113,8 @@ module tev_ref_model
       violation(VIOL_MISMATCH, message.evt);
       return;
     end
-    for (int older = 0; older < found; older++) begin
-      violation(VIOL_L1_TIMEOUT, events[l1_pending[0]].evt);
-      end_at_l1(l1_pending.pop_front());
-    end
+    for (int older = 0; older < found; older++)
+      timeout_found(VIOL_L1_TIMEOUT, l1_pending.pop_front(), cycle - 1);
     void'(l1_pending.pop_front());
     window_check(id, 0);
     if (message.kind == TRIG_L1A) accept_l1(id);
@@ -1099,10 +1139,8 @@ module tev_ref_model
       violation(VIOL_MISMATCH, message.evt);
       return;
     end
-    for (int older = 0; older < found; older++) begin
-      violation(VIOL_L2_TIMEOUT, events[l2_pending[0]].evt);
-      reject_event(l2_pending.pop_front());
-    end
+    for (int older = 0; older < found; older++)
+      timeout_found(VIOL_L2_TIMEOUT, l2_pending.pop_front(), cycle - 1);
     void'(l2_pending.pop_front());
     window_check(id, 1);
     if (message.kind == TRIG_L2A) begin
@@ -1140,15 +1178,22 @@ module tev_ref_model
     endcase
   endtask
 
+  // Age in this cycle, bc_strobe cycles from the cycle of the L0 up to this one
+  function automatic longint age_of(int id);
+    return strobes_before - events[id].l0_bunch;
+  endfunction
+
+  // An event times out in the first cycle in which its age reaches the timeout, and a
+  // decision presented in that cycle, which acts in the next one, finds it timed out
   task automatic trigger_timeouts();
-    while (l1_pending.size() > 0 && bunch - events[l1_pending[0]].l0_bunch >= longint'(l1_timeout)) begin
-      violation(VIOL_L1_TIMEOUT, events[l1_pending[0]].evt);
-      end_at_l1(l1_pending.pop_front());
-    end
-    while (l2_pending.size() > 0 && bunch - events[l2_pending[0]].l0_bunch >= longint'(l2_timeout)) begin
-      violation(VIOL_L2_TIMEOUT, events[l2_pending[0]].evt);
-      reject_event(l2_pending.pop_front());
-    end
+    while (l1_pending.size() > 0 && age_of(
+        l1_pending[0]
+    ) >= longint'(l1_timeout))
+      timeout_found(VIOL_L1_TIMEOUT, l1_pending.pop_front(), cycle);
+    while (l2_pending.size() > 0 && age_of(
+        l2_pending[0]
+    ) >= longint'(l2_timeout))
+      timeout_found(VIOL_L2_TIMEOUT, l2_pending.pop_front(), cycle);
   endtask
 
   // FRAGMENTS
@@ -1272,6 +1317,10 @@ module tev_ref_model
         builder_queue.delete(index);
         break;
       end
+    end
+    if (timeout_claim.exists(id)) begin
+      slot_deferred[id] = 1;
+      return;
     end
     in_flight--;
     index = window_of(id);
@@ -1526,6 +1575,8 @@ module tev_ref_model
     end
     l1_pending.delete();
     l2_pending.delete();
+    timeout_claim.delete();
+    slot_deferred.delete();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -1619,17 +1670,19 @@ module tev_ref_model
   // Counts after this cycle with every return at its earliest and at its latest cycle
   task automatic window_counts(output int early_slots, output int early_pages,
                                output int late_slots, output int late_pages);
+    bit entry_waits;
     early_slots = NumSlots - in_flight;
     late_slots  = early_slots;
     early_pages = available_pages();
     late_pages  = early_pages;
     for (int index = int'(windows.size()) - 1; index >= 0; index--) begin
       advance_window(index);
-      early_slots += int'(windows[index].slot_early >= 0 && windows[index].slot_early <= cycle) -
-          int'(windows[index].slot_nominal);
+      entry_waits = timeout_claim.exists(windows[index].id);
+      early_slots += int'(!entry_waits && windows[index].slot_early >= 0 &&
+                          windows[index].slot_early <= cycle) - int'(windows[index].slot_nominal);
       early_pages += windows[index].early_ptr - windows[index].pages_nominal;
-      late_slots += int'(windows[index].slot_late >= 0 && windows[index].slot_late <= cycle) -
-          int'(windows[index].slot_nominal);
+      late_slots += int'(!entry_waits && windows[index].slot_late >= 0 &&
+                         windows[index].slot_late <= cycle) - int'(windows[index].slot_nominal);
       late_pages += windows[index].late_ptr - windows[index].pages_nominal;
       if (window_done(
               index
@@ -1766,6 +1819,7 @@ module tev_ref_model
   task automatic step();
     bit write_access;
     last_step_time = $realtime;
+    strobes_before = bunch;
     if (bc_strobe) bunch++;
     if (fill_done_cycle < 0) begin
       first_cycle = cycle;
@@ -1811,13 +1865,13 @@ module tev_ref_model
     port_word();
     builder_step();
     time_discards();
-    if (filled) trigger_timeouts();
     if (filled && held_valid) trigger_message(held_msg);
+    if (filled) trigger_timeouts();
     held_valid = filled && held_now.run_en && trig_valid;
     held_msg   = trig_msg;
     held_busy  = busy;
     held_age   = port_busy_bunches;
-    held_bunch = bunch;
+    held_bunch = strobes_before;
     if (bc_strobe && busy) port_busy_bunches++;
     publish();
     if (write_access) begin
