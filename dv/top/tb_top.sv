@@ -188,6 +188,8 @@ module tb_top;
     // earliest error of any checker
     if (u_model.l0_unsure > 0) begin
       reason = $sformatf("model cannot decide %0d L0(s) near a resource edge", u_model.l0_unsure);
+    end else if (u_model.lock_unsure > 0) begin
+      reason = $sformatf("model cannot decide the lock of %0d write(s)", u_model.lock_unsure);
     end else begin
       if (tb_errors > 0) pick_reason(reason, reason_time, tb_first_error, tb_first_error_time);
       if (u_scoreboard.errors > 0)
@@ -539,11 +541,22 @@ module tb_top;
   endtask
 
   // APB WITH THE MODEL'S EXPECTED PSLVERR
+  localparam int unsigned LockSettleLimit = 20_000;
+
+  // The lock of a write is known only in its setup phase, where the model judges it.
   task automatic apb_write(logic [15:0] addr, logic [31:0] data);
     bit refused;
-    refused = u_model.write_refused(addr, data, 4'hF, 2);
+    if (u_model.locked_register(addr)) begin
+      // a lock that hangs on return timing cannot be decided, so the write waits it out
+      for (int waited = 0; waited < LockSettleLimit && !u_model.lock_decided(); waited++) begin
+        @(posedge clk);
+      end
+      u_apb.write_judged(addr, data, refused);
+    end else begin
+      refused = u_model.write_refused(addr, data, 4'hF, 2);
+      u_apb.write(addr, data, refused);
+    end
     if (addr == RegLinkTimeout && !refused) tb_link_timeout = data[15:0];
-    u_apb.write(addr, data, refused);
   endtask
 
   task automatic apb_read(logic [15:0] addr, output logic [31:0] data);

@@ -1129,6 +1129,15 @@ task automatic test_regs();
   expect_read(RegHaltMask, 32'h0000_FFFF, "HALT_MASK");
   u_apb.write(RegHaltMask, 32'h0, 0);
 
+  // RUN_EN of the cycle before the setup phase still locks
+  u_apb.write(RegCtrl, 32'h1, 0);
+  wait_busy_low();
+  u_apb.write_pair(RegCtrl, 32'h0, 0, RegLinkCap, 512, 1);
+  expect_read(RegLinkCap, 1024, "LINK_CAP[0] after a write in the first cycle without RUN_EN");
+  u_apb.write(RegLinkCap, 512, 0);
+  expect_read(RegLinkCap, 512, "LINK_CAP[0] after RUN_EN has been clear for two cycles");
+  u_apb.write(RegLinkCap, 1024, 0);
+
   // locked registers while running and while not idle
   u_apb.write(RegCtrl, 32'h1, 0);
   wait_busy_low();

@@ -328,6 +328,15 @@ module tev_ref_model
   bit read_recovery_high;  // STATUS.RECOVERY_BUSY possibly high
   bit apb_setup_before;
 
+  // LOCK OF A WRITE, JUDGED IN ITS SETUP PHASE
+  bit idle_surely;  // STATUS.RUN_IDLE of the next cycle at the latest returns
+  bit idle_possibly;  // and at the earliest
+  bit idle_nominal;
+  bit lock_refused;  // the write in its setup phase finds the registers locked
+  bit setup_refused;  // expected PSLVERR of that write
+  bit setup_unsure;  // its lock depends on return timing
+  int lock_unsure;
+
   bit debug;  // +MODEL_DEBUG prints the model's events
 
   // TIME
@@ -536,6 +545,9 @@ module tev_ref_model
     fill_done_cycle = -1;
     first_cycle = -1;
     apb_setup_before = 0;
+    idle_nominal = 1;
+    idle_possibly = 1;
+    idle_surely = 1;
     capture_held();
     held_before = held_now;
   endtask
@@ -558,29 +570,55 @@ module tev_ref_model
     meas_on = 0;
   endtask
 
-  // Expected PSLVERR of a write, from the register table and the lock rule
-  // With ahead set, as the write will be judged that many cycles later
+  function automatic bit locked_register(logic [15:0] addr);
+    if (addr inside {RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout,
+                     RegLinkTimeout})
+      return 1;
+    if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks) return 1;
+    return addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks;
+  endfunction
+
+  // Expected PSLVERR of a write, from the register table and the lock rule. During the
+  // transfer the lock is the one judged in its setup phase. With ahead set, a test
+  // asks before the transfer, and the lock is guessed from the state of the call.
   function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
                                        int ahead = 0);
     if (strb != 4'hF) return 1;
     if (addr[1:0] != 2'b00) return 1;
     if ((addr == RegCmd || addr == RegLinkReset) && request_refused(addr, data, ahead)) return 1;
     if (feature_writable(addr)) return 0;
+    if (locked_register(addr)) begin
+      if (ahead == 0 ? lock_refused : run_en || !run_idle()) return 1;
+      return addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks && (data == 0 || data > 2048);
+    end
     case (addr)
       RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve, RegHaltMask,
       RegIrqStatus, RegIrqEnable:
       return 0;
-      RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout, RegLinkTimeout:
-      return run_en || !run_idle();
-      default: ;
+      default: return 1;  // read-only or not listed
     endcase
-    if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks) begin
-      if (run_en || !run_idle()) return 1;
-      return data == 0 || data > 2048;
-    end
-    if (addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks) return run_en || !run_idle();
-    return 1;  // read-only or not listed
   endfunction
+
+  // The lock of a write with its setup phase in the next cycle, if no register changes
+  function automatic bit lock_decided();
+    return run_en || idle_surely == idle_possibly;
+  endfunction
+
+  // Refused if RUN_EN is set in S or S - 1, or if STATUS.RUN_IDLE is clear in S, which
+  // shows the counts after S - 1
+  task automatic judge_lock();
+    bit running;
+    running = held_now.run_en || held_before.run_en;
+    lock_refused = running || !(idle_surely || idle_possibly && idle_nominal);
+    setup_unsure = !running && idle_surely != idle_possibly;
+    setup_refused = apb_req.pwrite && write_refused(apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
+    if (setup_unsure && apb_req.pwrite && locked_register(apb_req.paddr)) begin
+      lock_unsure++;
+      $display(
+          "MODEL-UNSURE cycle %0d: the lock of a write to %03h depends on return timing (idle %b to %b)",
+          cycle, apb_req.paddr, idle_surely, idle_possibly);
+    end
+  endtask
 
   function automatic bit read_refused(logic [15:0] addr);
     if (addr[1:0] != 2'b00) return 1;
@@ -1761,6 +1799,10 @@ module tev_ref_model
     early_available = early_pages - l1_claim_now;
     late_free_slots = late_slots;
     late_available = late_pages - l1_claim_now;
+    idle_nominal = in_flight == 0 && claim_out + l1_claim_now == 0;
+    idle_possibly = early_slots == int'(NumSlots) && claim_out + l1_claim_now == 0;
+    idle_surely = late_slots == int'(NumSlots) && claim_out + l1_claim_now == 0 &&
+        claim_windows.size() == 0;
     l0_claim_now = -1;
     l1_claim_now = 0;
   endtask
@@ -1805,6 +1847,7 @@ module tev_ref_model
 
     // a transfer whose setup phase fell in reset takes the first cycle after it as S
     apb_setup_before = apb_req.psel && (!apb_req.penable || cycle == first_cycle);
+    if (apb_setup_before) judge_lock();
     if (!first_access || apb_req.pwrite) return;
     read_dt_low = dt_low;
     read_dt_high = dt_high;
@@ -1923,6 +1966,7 @@ module tev_ref_model
     l0_taken = 0;
     l0_refused = 0;
     l0_unsure = 0;
+    lock_unsure = 0;
     busy_errors = 0;
     busy_reports = 0;
     recovery_hold = 0;
