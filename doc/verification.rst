@@ -96,7 +96,11 @@ predicts:
   payload words, and the claim of every event, ``ceil((LINK_CAP + 4) / 128)`` pages a
   link;
 * ``PSLVERR`` of every access, from the register table, the lock rule and the
-  recovery rule, and the wait states of every register access;
+  recovery rule, and the wait states of every register access. The lock of a write
+  is judged in its setup phase S from ``RUN_EN`` in S and S - 1 and from
+  ``STATUS.RUN_IDLE`` in S, which shows the counts after S - 1. A write whose lock
+  depends on return timing fails the test, so the testbench holds a locked write
+  until the returns have passed their latest cycle;
 * the decision on every L0 and its trigger status bits;
 * ``busy`` in every cycle, and the dead-time counters by cause;
 * the end of the free-list fill and of a run clear to the cycle, and the window in
@@ -120,6 +124,10 @@ bounds it computes ``busy_low`` and ``busy_high``, and in every cycle:
   recovery request in progress;
 * an L0 is decided against the latest returns, and if the earliest returns would
   decide it the other way the L0 is counted as undecidable and the test fails;
+* a discard is taken at the latest in the latest of these cycles: 48 cycles after
+  its event is complete, the cycle in which the command before it was taken, and the
+  end of the last builder reset. Its pages and slot are back ``64 + 20 P`` cycles
+  after that;
 * each dead-time counter is read against the number of cycles in which its cause
   was high at the earliest and at the latest returns, as held in the first access
   cycle of the read;
@@ -153,7 +161,14 @@ The model follows these decisions of the specification exactly, with no range:
 * a played section meets an L2 reject or its link deadline as a front end would, and
   the lane starts its next section only after its last word;
 * a header that is under way when a deadline passes belongs to a later event and is
-  kept.
+  kept;
+* the age of an event counts the ``bc_strobe`` cycles from the cycle of its L0 up to
+  the cycle before the one at hand, for the windows and for the timeouts alike;
+* an event times out in the first cycle in which its age reaches the timeout, and
+  the timeout waits for its log entry, which comes in the first cycle from two cycles
+  later that has no message entry. Its violation is counted and can halt the run in
+  the cycle of the entry, and its slot is free only after that cycle. The claim of
+  an L1 timeout comes back one cycle after its slot.
 
 Scoreboard
 ~~~~~~~~~~
@@ -246,7 +261,9 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_reset_traffic``, ``top_reset_low_at_start``, ``top_link_reset``
      - reset in mid-traffic and from time zero, a link reset with a section open
    * - ``top_trig_errors``, ``top_link_errors``, ``top_regs``
-     - every violation code, every link error, the register table
+     - every violation code, every link error, the register table, and a locked
+       write whose setup phase follows the ``CTRL`` write that clears ``RUN_EN`` back
+       to back
    * - ``top_target_*``
      - the dead-time, readout-utilization and page-efficiency targets
    * - ``top_run_clear_*``, ``top_builder_reset_*``, ``top_link_reset_*``,
@@ -306,6 +323,7 @@ The timing and the points settled in the specification are tested as follows:
   ``top_builder_reset_daq_stuck``, ``top_r4_builder_reset``;
 * the builder snapshot fields with a fragment held: ``top_snapshot``;
 * an access whose setup phase falls in reset: ``top_reset_first_access``;
+* the write lock in the first cycle after ``RUN_EN`` falls: ``top_regs``;
 * the close line: the pages of every section and the page-return bound with the CRC
   word after its section in every test through the model, sections that end
   exactly at a page end in ``top_corner_reserve_exact`` and ``top_r19_reserve_edge``,
