@@ -193,6 +193,11 @@ What the model does not predict:
 * The words of a played section are exact, their cycle is not. Tests place link
   deadlines and L2 rejects of played sections in the middle of the IDLE gaps after
   payload words, so that a start a few cycles off changes no stored length.
+* The order of timeout entries that wait together, which the specification leaves
+  free. The model enters them in the order it found them and returns their slots and
+  L1 claims in that order, with no bound for another order. Two L1 timeouts of
+  different claims entered in the other order change the available pages for one
+  cycle.
 * Page numbers and banks, which are not visible at the ports. The RTL assertions on
   line FIFO overflow and page ownership cover them in every top-level test.
 
@@ -346,6 +351,25 @@ tests, of which 81 top-level, and 232 passed. Four top-level tests failed:
   slots of the round before had come back, so the model could not decide three L0s
   near the resource edge. Each round now waits 48 + 64 + 20 P + 32 cycles first.
 * ``top_random_errors_2`` and ``top_link_timeout_zero`` are known issues (README).
+
+After that run the model was changed to the timeout, discard and lock rules given
+above, and the top-level suite was run once more from one build with
+``dv/run.sh -j 3 -k '^top_'`` and ``TEST_TIMEOUT=1800``, because
+``top_target_dead_time`` took 951 s on the loaded machine. 80 tests passed and
+``top_link_timeout_zero`` failed as listed in ``dv/known_issues.list``.
+
+* ``top_random_errors_2`` passes. The model had found an L1 timeout a cycle early
+  and freed its slot where it found it, two cycles before the log entry. The design
+  lowers ``busy`` in the second cycle after the entry, as specified.
+* ``top_link_dead_overdue`` passes. The model had let each discard wait for the
+  latest return of the discard before it, so with two L2 rejects in a round the
+  slots of that round were not surely back before the next round.
+* ``top_regs`` passes with a ``LINK_CAP`` write whose setup phase is the first cycle
+  without ``RUN_EN``, which the design refuses. Before, no top-level test wrote a
+  locked register there, because the APB master left a cycle between transfers.
+
+The targets measured the same figures as in the run above. Units, mutants, formal
+proofs and coverage were not run again.
 
 In the same run the targets measured 99.98 % readout utilization, 89.46 % page
 efficiency and 6.08 % busy fraction against 6.01 % in the model (two independent
