@@ -1224,14 +1224,14 @@ module tev_ref_model
   // An event times out in the first cycle in which its age reaches the timeout, and a
   // decision presented in that cycle, which acts in the next one, finds it timed out
   task automatic trigger_timeouts();
-    while (l1_pending.size() > 0 && age_of(
-        l1_pending[0]
-    ) >= longint'(l1_timeout))
+    while (l1_pending.size() > 0) begin
+      if (age_of(l1_pending[0]) < longint'(l1_timeout)) break;
       timeout_found(VIOL_L1_TIMEOUT, l1_pending.pop_front(), cycle);
-    while (l2_pending.size() > 0 && age_of(
-        l2_pending[0]
-    ) >= longint'(l2_timeout))
+    end
+    while (l2_pending.size() > 0) begin
+      if (age_of(l2_pending[0]) < longint'(l2_timeout)) break;
       timeout_found(VIOL_L2_TIMEOUT, l2_pending.pop_front(), cycle);
+    end
   endtask
 
   // FRAGMENTS
