@@ -356,7 +356,10 @@ After that run the model was changed to the timeout, discard and lock rules give
 above, and the top-level suite was run once more from one build with
 ``dv/run.sh -j 3 -k '^top_'`` and ``TEST_TIMEOUT=1800``, because
 ``top_target_dead_time`` took 951 s on the loaded machine. 80 tests passed and
-``top_link_timeout_zero`` failed as listed in ``dv/known_issues.list``.
+``top_link_timeout_zero`` failed as listed in ``dv/known_issues.list``. The timeout
+search of the model was then rewritten with the same behaviour, and only
+``top_random_errors_1``, ``top_random_errors_2``, ``top_trig_errors``, ``top_regs``,
+``top_log_halt`` and ``top_link_dead_overdue`` were run on that build. They passed.
 
 * ``top_random_errors_2`` passes. The model had found an L1 timeout a cycle early
   and freed its slot where it found it, two cycles before the log entry. The design
