@@ -150,6 +150,8 @@ module tev_ref_model
   // TRIGGER STATE
   int l1_pending[$];
   int l2_pending[$];
+  int timeout_claim[int];  // timed-out events whose log entry waits: claim held, -1 at L2
+  bit slot_deferred[int];  // discarded before the entry of their L2 timeout
   int order[$];  // L1A order, not yet published
   int builder_queue[$];  // L1A order, not yet done by the builder
   bit first_l0;
@@ -326,6 +328,15 @@ module tev_ref_model
   bit read_recovery_high;  // STATUS.RECOVERY_BUSY possibly high
   bit apb_setup_before;
 
+  // LOCK OF A WRITE, JUDGED IN ITS SETUP PHASE
+  bit idle_surely;  // STATUS.RUN_IDLE of the next cycle at the latest returns
+  bit idle_possibly;  // and at the earliest
+  bit idle_nominal;
+  bit lock_refused;  // the write in its setup phase finds the registers locked
+  bit setup_refused;  // expected PSLVERR of that write
+  bit setup_unsure;  // its lock depends on return timing
+  int lock_unsure;
+
   bit debug;  // +MODEL_DEBUG prints the model's events
 
   // TIME
@@ -333,6 +344,7 @@ module tev_ref_model
   realtime last_step_time;
   longint cycle;
   longint bunch;
+  longint strobes_before;  // bunch before this cycle's strobe
   bit sync_first;
   bit sync_second;
   bit filled;
@@ -403,6 +415,10 @@ module tev_ref_model
 
   task automatic violation(viol_code_e code, evt_cnt_t evt = '0);
     tb_top.u_ref_log.report(code, evt);
+    count_violation(code, evt);
+  endtask
+
+  task automatic count_violation(viol_code_e code, evt_cnt_t evt);
     if (debug) $display("MODEL cycle %0d: violation %0d evt %06h", cycle, code, evt);
     if (viol_count[code] < 16'hFFFF) viol_count[code]++;
     set_irq(IrqViolation);
@@ -487,6 +503,8 @@ module tev_ref_model
     data_close_cycle = -100;
     l1_pending.delete();
     l2_pending.delete();
+    timeout_claim.delete();
+    slot_deferred.delete();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -527,6 +545,9 @@ module tev_ref_model
     fill_done_cycle = -1;
     first_cycle = -1;
     apb_setup_before = 0;
+    idle_nominal = 1;
+    idle_possibly = 1;
+    idle_surely = 1;
     capture_held();
     held_before = held_now;
   endtask
@@ -549,29 +570,55 @@ module tev_ref_model
     meas_on = 0;
   endtask
 
-  // Expected PSLVERR of a write, from the register table and the lock rule
-  // With ahead set, as the write will be judged that many cycles later
+  function automatic bit locked_register(logic [15:0] addr);
+    if (addr inside {RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout,
+                     RegLinkTimeout})
+      return 1;
+    if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks) return 1;
+    return addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks;
+  endfunction
+
+  // Expected PSLVERR of a write, from the register table and the lock rule. During the
+  // transfer the lock is the one judged in its setup phase. With ahead set, a test
+  // asks before the transfer, and the lock is guessed from the state of the call.
   function automatic bit write_refused(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
                                        int ahead = 0);
     if (strb != 4'hF) return 1;
     if (addr[1:0] != 2'b00) return 1;
     if ((addr == RegCmd || addr == RegLinkReset) && request_refused(addr, data, ahead)) return 1;
     if (feature_writable(addr)) return 0;
+    if (locked_register(addr)) begin
+      if (ahead == 0 ? lock_refused : run_en || !run_idle()) return 1;
+      return addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks && (data == 0 || data > 2048);
+    end
     case (addr)
       RegCtrl, RegCmd, RegLinkReset, RegLinkEn, RegReactionTime, RegReserve, RegHaltMask,
       RegIrqStatus, RegIrqEnable:
       return 0;
-      RegOrbitLen, RegL1Window, RegL1Timeout, RegL2Window, RegL2Timeout, RegLinkTimeout:
-      return run_en || !run_idle();
-      default: ;
+      default: return 1;  // read-only or not listed
     endcase
-    if (addr >= RegLinkCap && addr < RegLinkCap + 4 * NumLinks) begin
-      if (run_en || !run_idle()) return 1;
-      return data == 0 || data > 2048;
-    end
-    if (addr >= RegBcOffset && addr < RegBcOffset + 4 * NumLinks) return run_en || !run_idle();
-    return 1;  // read-only or not listed
   endfunction
+
+  // The lock of a write with its setup phase in the next cycle, if no register changes
+  function automatic bit lock_decided();
+    return run_en || idle_surely == idle_possibly;
+  endfunction
+
+  // Refused if RUN_EN is set in S or S - 1, or if STATUS.RUN_IDLE is clear in S, which
+  // shows the counts after S - 1
+  task automatic judge_lock();
+    bit running;
+    running = held_now.run_en || held_before.run_en;
+    lock_refused = running || !(idle_surely || idle_possibly && idle_nominal);
+    setup_unsure = !running && idle_surely != idle_possibly;
+    setup_refused = apb_req.pwrite && write_refused(apb_req.paddr, apb_req.pwdata, apb_req.pstrb);
+    if (setup_unsure && apb_req.pwrite && locked_register(apb_req.paddr)) begin
+      lock_unsure++;
+      $display(
+          "MODEL-UNSURE cycle %0d: the lock of a write to %03h depends on return timing (idle %b to %b)",
+          cycle, apb_req.paddr, idle_surely, idle_possibly);
+    end
+  endtask
 
   function automatic bit read_refused(logic [15:0] addr);
     if (addr[1:0] != 2'b00) return 1;
@@ -932,10 +979,43 @@ module tev_ref_model
   endtask
 
   task automatic end_at_l1(int id);
-    l1_claim_now += events[id].claim_left;
-    claim_out -= events[id].claim_left;
-    in_flight--;
+    release_at_l1(events[id].claim_left);
     events.delete(id);
+  endtask
+
+  task automatic release_at_l1(int claim);
+    l1_claim_now += claim;
+    claim_out -= claim;
+    in_flight--;
+  endtask
+
+  // A timeout counts, halts and frees its slot only when its log entry is made
+  task automatic timeout_found(viol_code_e code, int id, longint found);
+    tb_top.u_ref_log.report_timeout(code, id, events[id].evt, events[id].bc, found + 2);
+    if (debug)
+      $display("MODEL cycle %0d: timeout %0d of evt %06h found", cycle, code, events[id].evt);
+    if (code == VIOL_L1_TIMEOUT) begin
+      timeout_claim[id] = events[id].claim_left;
+      events.delete(id);
+    end else begin
+      timeout_claim[id] = -1;
+      reject_event(id);
+    end
+  endtask
+
+  // Called by the log model in the cycle of the entry
+  task automatic timeout_entered(viol_code_e code, int id, evt_cnt_t evt);
+    int index;
+    count_violation(code, evt);
+    if (!timeout_claim.exists(id)) return;  // dropped by a run clear
+    if (timeout_claim[id] >= 0) release_at_l1(timeout_claim[id]);
+    timeout_claim.delete(id);
+    if (slot_deferred.exists(id)) begin
+      slot_deferred.delete(id);
+      in_flight--;
+      index = window_of(id);
+      if (index >= 0) windows[index].slot_nominal = 1;
+    end
   endtask
 
   task automatic accept_l1(int id);
@@ -1071,10 +1151,8 @@ module tev_ref_model
       violation(VIOL_MISMATCH, message.evt);
       return;
     end
-    for (int older = 0; older < found; older++) begin
-      violation(VIOL_L1_TIMEOUT, events[l1_pending[0]].evt);
-      end_at_l1(l1_pending.pop_front());
-    end
+    for (int older = 0; older < found; older++)
+      timeout_found(VIOL_L1_TIMEOUT, l1_pending.pop_front(), cycle - 1);
     void'(l1_pending.pop_front());
     window_check(id, 0);
     if (message.kind == TRIG_L1A) accept_l1(id);
@@ -1099,10 +1177,8 @@ module tev_ref_model
       violation(VIOL_MISMATCH, message.evt);
       return;
     end
-    for (int older = 0; older < found; older++) begin
-      violation(VIOL_L2_TIMEOUT, events[l2_pending[0]].evt);
-      reject_event(l2_pending.pop_front());
-    end
+    for (int older = 0; older < found; older++)
+      timeout_found(VIOL_L2_TIMEOUT, l2_pending.pop_front(), cycle - 1);
     void'(l2_pending.pop_front());
     window_check(id, 1);
     if (message.kind == TRIG_L2A) begin
@@ -1140,14 +1216,21 @@ module tev_ref_model
     endcase
   endtask
 
+  // Age in this cycle, bc_strobe cycles from the cycle of the L0 up to this one
+  function automatic longint age_of(int id);
+    return strobes_before - events[id].l0_bunch;
+  endfunction
+
+  // An event times out in the first cycle in which its age reaches the timeout, and a
+  // decision presented in that cycle, which acts in the next one, finds it timed out
   task automatic trigger_timeouts();
-    while (l1_pending.size() > 0 && bunch - events[l1_pending[0]].l0_bunch >= longint'(l1_timeout)) begin
-      violation(VIOL_L1_TIMEOUT, events[l1_pending[0]].evt);
-      end_at_l1(l1_pending.pop_front());
+    while (l1_pending.size() > 0) begin
+      if (age_of(l1_pending[0]) < longint'(l1_timeout)) break;
+      timeout_found(VIOL_L1_TIMEOUT, l1_pending.pop_front(), cycle);
     end
-    while (l2_pending.size() > 0 && bunch - events[l2_pending[0]].l0_bunch >= longint'(l2_timeout)) begin
-      violation(VIOL_L2_TIMEOUT, events[l2_pending[0]].evt);
-      reject_event(l2_pending.pop_front());
+    while (l2_pending.size() > 0) begin
+      if (age_of(l2_pending[0]) < longint'(l2_timeout)) break;
+      timeout_found(VIOL_L2_TIMEOUT, l2_pending.pop_front(), cycle);
     end
   endtask
 
@@ -1272,6 +1355,10 @@ module tev_ref_model
         builder_queue.delete(index);
         break;
       end
+    end
+    if (timeout_claim.exists(id)) begin
+      slot_deferred[id] = 1;
+      return;
     end
     in_flight--;
     index = window_of(id);
@@ -1526,6 +1613,8 @@ module tev_ref_model
     end
     l1_pending.delete();
     l2_pending.delete();
+    timeout_claim.delete();
+    slot_deferred.delete();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -1580,7 +1669,7 @@ module tev_ref_model
         foreach (windows[index].page_late[page]) windows[index].page_late[page] = late;
         windows[index].slot_late = late;
       end
-      taken_before = windows[index].readout ? windows[index].taken : windows[index].slot_late;
+      taken_before = windows[index].taken;
     end
   endtask
 
@@ -1619,17 +1708,19 @@ module tev_ref_model
   // Counts after this cycle with every return at its earliest and at its latest cycle
   task automatic window_counts(output int early_slots, output int early_pages,
                                output int late_slots, output int late_pages);
+    bit entry_waits;
     early_slots = NumSlots - in_flight;
     late_slots  = early_slots;
     early_pages = available_pages();
     late_pages  = early_pages;
     for (int index = int'(windows.size()) - 1; index >= 0; index--) begin
       advance_window(index);
-      early_slots += int'(windows[index].slot_early >= 0 && windows[index].slot_early <= cycle) -
-          int'(windows[index].slot_nominal);
+      entry_waits = timeout_claim.exists(windows[index].id);
+      early_slots += int'(!entry_waits && windows[index].slot_early >= 0 &&
+                          windows[index].slot_early <= cycle) - int'(windows[index].slot_nominal);
       early_pages += windows[index].early_ptr - windows[index].pages_nominal;
-      late_slots += int'(windows[index].slot_late >= 0 && windows[index].slot_late <= cycle) -
-          int'(windows[index].slot_nominal);
+      late_slots += int'(!entry_waits && windows[index].slot_late >= 0 &&
+                         windows[index].slot_late <= cycle) - int'(windows[index].slot_nominal);
       late_pages += windows[index].late_ptr - windows[index].pages_nominal;
       if (window_done(
               index
@@ -1708,6 +1799,10 @@ module tev_ref_model
     early_available = early_pages - l1_claim_now;
     late_free_slots = late_slots;
     late_available = late_pages - l1_claim_now;
+    idle_nominal = in_flight == 0 && claim_out + l1_claim_now == 0;
+    idle_possibly = early_slots == int'(NumSlots) && claim_out + l1_claim_now == 0;
+    idle_surely = late_slots == int'(NumSlots) && claim_out + l1_claim_now == 0 &&
+        claim_windows.size() == 0;
     l0_claim_now = -1;
     l1_claim_now = 0;
   endtask
@@ -1752,6 +1847,7 @@ module tev_ref_model
 
     // a transfer whose setup phase fell in reset takes the first cycle after it as S
     apb_setup_before = apb_req.psel && (!apb_req.penable || cycle == first_cycle);
+    if (apb_setup_before) judge_lock();
     if (!first_access || apb_req.pwrite) return;
     read_dt_low = dt_low;
     read_dt_high = dt_high;
@@ -1766,6 +1862,7 @@ module tev_ref_model
   task automatic step();
     bit write_access;
     last_step_time = $realtime;
+    strobes_before = bunch;
     if (bc_strobe) bunch++;
     if (fill_done_cycle < 0) begin
       first_cycle = cycle;
@@ -1811,13 +1908,13 @@ module tev_ref_model
     port_word();
     builder_step();
     time_discards();
-    if (filled) trigger_timeouts();
     if (filled && held_valid) trigger_message(held_msg);
+    if (filled) trigger_timeouts();
     held_valid = filled && held_now.run_en && trig_valid;
     held_msg   = trig_msg;
     held_busy  = busy;
     held_age   = port_busy_bunches;
-    held_bunch = bunch;
+    held_bunch = strobes_before;
     if (bc_strobe && busy) port_busy_bunches++;
     publish();
     if (write_access) begin
@@ -1869,6 +1966,7 @@ module tev_ref_model
     l0_taken = 0;
     l0_refused = 0;
     l0_unsure = 0;
+    lock_unsure = 0;
     busy_errors = 0;
     busy_reports = 0;
     recovery_hold = 0;
