@@ -243,6 +243,20 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_link_dead_overdue``
      - two dead links close eight overdue events back to back, their L1As one bunch
        apart, while the other links close short sections in the same cycles
+   * - ``top_copy_short_skew_*``
+     - six links with sections of 1000 to 1024 words beside six with sections of 0 to 4
+       payload words, every HEADER in the cycle after its L1A or right after the END pair
+       before it, an L0 in every bunch with ``busy`` low and its L1A in the next cycle,
+       200 events; no link may count a stray word
+   * - ``top_copy_short_burst_*``
+     - sections of 0 to 4 payload words back to back on all twelve links, L1As in bursts
+       of two to five in consecutive cycles, and the front ends of six links 60 to 360
+       cycles late, so that the links stand at up to six queue positions, 1000 events; no
+       link may count a stray word
+   * - ``top_copy_ahead_by_one_*``
+     - the bursts above with four links, two on time and two late, that skip an event
+       and send the next event's section at once, 600 events; every skipped event closes
+       MISSING on its link and no link counts a stray word
    * - ``top_reset_traffic``, ``top_reset_low_at_start``, ``top_link_reset``
      - reset in mid-traffic and from time zero, a link reset with a section open
    * - ``top_trig_errors``, ``top_link_errors``, ``top_regs``

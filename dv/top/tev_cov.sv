@@ -31,6 +31,16 @@ module tev_cov
   localparam int unsigned ResetPower = 3;
   localparam int unsigned NoReset = 4;
 
+  // Header checks soon after the expected event changed, in the order of the bins below
+  localparam int unsigned CopyAfterL1a = 0;
+  localparam int unsigned CopyAfterClose = 1;
+  localparam int unsigned CopyMoving = 2;
+  localparam int unsigned CopyCrowded = 3;
+  localparam int unsigned CopyAhead = 4;
+  localparam longint CopySoon = 4;  // cycles from the change of the expected event
+  localparam longint CopyRecent = 8;  // cycles in which another link counts as moving
+  localparam int CopyCrowd = 4;  // links moving at once
+
   localparam int unsigned WhenIdle = 0;
   localparam int unsigned WhenTraffic = 1;
   localparam int unsigned WhenAfterReset = 2;
@@ -191,6 +201,16 @@ module tev_cov
     }
   endgroup
 
+  covergroup cg_copy with function sample (int unsigned what);
+    cp_what: coverpoint what {
+      bins check_after_l1a = {CopyAfterL1a};
+      bins check_after_close = {CopyAfterClose};
+      bins check_after_close_others_moving = {CopyMoving};
+      bins check_after_close_crowded = {CopyCrowded};
+      bins ahead_by_one_soon = {CopyAhead};
+    }
+  endgroup
+
   cg_violation u_violation = new;
   cg_link_event u_link_event = new;
   cg_busy_cause u_busy_cause = new;
@@ -206,6 +226,7 @@ module tev_cov
   cg_log u_log = new;
   cg_closes u_closes = new;
   cg_close_line u_close_line = new;
+  cg_copy u_copy = new;
 
   // MODEL STATE, SAMPLED ON THE FALLING EDGE AFTER THE MODEL STEP
   longint edges;  // falling edges since time zero, stable at a rising edge
@@ -353,6 +374,7 @@ module tev_cov
           u_corner.sample(0);
       end
       sample_closes();
+      sample_copies();
 
       // close sequences and the page reserve
       if (tb_top.u_model.double_advances > seen_double_advances) u_close_line.sample(5);
@@ -423,6 +445,86 @@ module tev_cov
     model_traffic = tb_top.u_model.in_flight > 0 && (tb_top.u_model.read_active ||
                                                      any_section_open());
   end
+
+  // HEADER CHECKS AND QUEUE POSITIONS
+  // A header is checked when its second header word arrives. The copy bus cannot be
+  // seen at the ports, so these points take the timing that the specification leaves
+  // open instead: a check a few cycles after the link's expected event changed, while
+  // other links move to other events and need copies of their own.
+  link_in_t copy_word[NumLinks];  // word of this cycle, sampled with the model
+  int copy_header[NumLinks];  // 1 after a HEADER, 2 after its first header word
+  int copy_expected[NumLinks];  // the model's expected event, -1 for none
+  longint copy_changed[NumLinks];  // model cycle in which it last changed
+  bit copy_from_idle[NumLinks];  // the link had no expected event before
+  int copy_after_l1a;
+  int copy_after_close;
+  int copy_moving;
+  int copy_crowded;
+  int copy_ahead;
+
+  always @(posedge clk) begin
+    for (int link = 0; link < int'(NumLinks); link++) copy_word[link] <= link_in[link];
+  end
+
+  task automatic sample_copies();
+    longint now_cycle;
+    int expected;
+    int moving;
+    bit checked;
+    link_in_t word;
+    now_cycle = tb_top.u_model.cycle;
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      word = copy_word[link];
+      checked = 0;
+      if (word.valid && !(word.ctrl && word.data[15:12] == CTRL_IDLE)) begin
+        if (word.ctrl && word.data[15:12] == CTRL_HEADER) copy_header[link] = 1;
+        else if (word.ctrl) copy_header[link] = 0;
+        else if (copy_header[link] == 1) copy_header[link] = 2;
+        else if (copy_header[link] == 2) begin
+          copy_header[link] = 0;
+          checked = 1;
+        end
+      end
+      if (!checked || copy_expected[link] < 0 || now_cycle - copy_changed[link] > CopySoon)
+        continue;
+      moving = 0;
+      for (int other = 0; other < int'(NumLinks); other++) begin
+        if (other != link && copy_expected[other] >= 0 &&
+            copy_expected[other] != copy_expected[link] &&
+            now_cycle - copy_changed[other] <= CopyRecent)
+          moving++;
+      end
+      if (copy_from_idle[link]) begin
+        copy_after_l1a++;
+        u_copy.sample(CopyAfterL1a);
+      end else begin
+        copy_after_close++;
+        u_copy.sample(CopyAfterClose);
+        if (moving > 0) begin
+          copy_moving++;
+          u_copy.sample(CopyMoving);
+        end
+        if (moving >= CopyCrowd) begin
+          copy_crowded++;
+          u_copy.sample(CopyCrowded);
+        end
+      end
+      if (tb_top.u_model.lk_ahead_close[link] == now_cycle && moving > 0) begin
+        copy_ahead++;
+        u_copy.sample(CopyAhead);
+      end
+    end
+
+    // expected events after this cycle
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      expected = tb_top.u_model.lk_queue[link].size() > 0 ? tb_top.u_model.lk_queue[link][0] : -1;
+      if (expected != copy_expected[link]) begin
+        copy_from_idle[link] = copy_expected[link] < 0;
+        copy_expected[link]  = expected;
+        copy_changed[link]   = now_cycle;
+      end
+    end
+  endtask
 
   function automatic bit any_section_open();
     for (int link = 0; link < int'(NumLinks); link++)
@@ -557,9 +659,18 @@ module tev_cov
     access_first = -1;
     in_access = 0;
     for (int kind = 0; kind < 3; kind++) idle_length[kind] = -1;
+    copy_after_l1a = 0;
+    copy_after_close = 0;
+    copy_moving = 0;
+    copy_crowded = 0;
+    copy_ahead = 0;
     for (int code = 0; code < 16; code++) seen_viol_count[code] = 0;
     for (int link = 0; link < int'(NumLinks); link++) begin
       seen_played[link] = 0;
+      copy_header[link] = 0;
+      copy_expected[link] = -1;
+      copy_changed[link] = -1;
+      copy_from_idle[link] = 0;
       for (int kind = 0; kind < 8; kind++) seen_link_count[link][kind] = 0;
     end
   end
