@@ -250,9 +250,10 @@ model's bounds in every cycle and ends with every counter against it.
        200 events; no link may count a stray word
    * - ``top_copy_short_burst_*``
      - sections of 0 to 4 payload words back to back on all twelve links, L1As in bursts
-       of two to five in consecutive cycles, and the front ends of six links 60 to 360
-       cycles late, so that the links stand at up to six queue positions, 1000 events; no
-       link may count a stray word
+       of two to five in consecutive cycles, and the front ends of six links one to six
+       steps late, a step of 8 cycles (about one section) or 60 cycles (several events)
+       drawn for each burst, so that the links stand at different queue positions, 1000
+       events; no link may count a stray word
    * - ``top_copy_ahead_by_one_*``
      - the bursts above with four links, two on time and two late, that skip an event
        and send the next event's section at once, 600 events; every skipped event closes

@@ -10,7 +10,9 @@ localparam longint CopyLongBacklog = 2600;  // cycles of words queued on a long 
 int copy_length_min[NumLinks];
 int copy_length_max[NumLinks];
 int copy_delay[NumLinks];  // cycles from the L1A to the earliest HEADER of its event
+int copy_rank[NumLinks];  // 0 for a link on time, else its place among the late ones
 int copy_skipped[NumLinks];  // events skipped by the front end
+longint copy_ends[NumLinks][$];  // cycle after the last word of each queued section
 int copy_events;  // events L1-accepted
 longint copy_trig_free;  // first cycle without a message scheduled
 
@@ -19,7 +21,9 @@ task automatic copy_setup();
     copy_length_min[link] = 0;
     copy_length_max[link] = CopyShortMax;
     copy_delay[link] = 1;
+    copy_rank[link] = 0;
     copy_skipped[link] = 0;
+    copy_ends[link].delete();
   end
   copy_events = 0;
   copy_trig_free = 0;
@@ -79,8 +83,20 @@ task automatic copy_sections(l0_fields_t fields, longint l1a, link_mask_t skip);
     first = start > link_busy_until[link] ? start : link_busy_until[link];
     link_add(link, start, words);
     link_busy_until[link] = first + words.size();
+    copy_ends[link].push_back(link_busy_until[link]);
   end
 endtask
+
+// Links that end a section in two to five cycles with another section queued behind it
+function automatic int copy_closing();
+  int count;
+  count = 0;
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    while (copy_ends[link].size() > 0 && copy_ends[link][0] <= now()) void'(copy_ends[link].pop_front());
+    if (copy_ends[link].size() >= 2 && copy_ends[link][0] - now() inside {[2 : 5]}) count++;
+  end
+  return count;
+endfunction
 
 function automatic longint copy_backlog(link_mask_t links);
   longint most;
@@ -154,8 +170,9 @@ task automatic test_copy_short_skew();
     end
   end
   drain();
-  $display("COPY: header checks right after the L1A %0d, after a close %0d, %0d with other links moving",
-           u_cov.copy_after_l1a, u_cov.copy_after_close, u_cov.copy_moving);
+  $display(
+      "COPY: header checks right after the L1A %0d, after a close %0d, %0d with other links moving, %0d among L1As",
+      u_cov.copy_after_l1a, u_cov.copy_after_close, u_cov.copy_moving, u_cov.copy_among_l1as);
   copy_expect_clean(events);
   check(u_cov.copy_after_l1a >= events, $sformatf(
         "stimulus: %0d header checks right after their L1A", u_cov.copy_after_l1a));
@@ -164,13 +181,19 @@ endtask
 
 // BURSTS OF L1AS WITH HALF OF THE LINKS BEHIND
 // Taken L0s are held until two to five have gathered or the oldest has waited
-// hold_cycles, and their L1As then go out in consecutive cycles, followed by their L2As.
-// Every link sends sections of 0 to 4 payload words back to back. Six links start in
-// the cycle after the L1A, and the front ends of the other six lag by 60 to 360 cycles,
-// one step each, so that the links stand at up to six queue positions. With skip_links,
-// each of those links skips an event (not the last of its burst, and never two in a
-// row) with a chance of skip_percent and sends the next event's section at once.
+// CopyHoldCycles, and their L1As then go out in consecutive cycles, followed by their
+// L2As. Every link sends sections of 0 to 4 payload words back to back. Six links start
+// in the cycle after the L1A, and the front ends of the other six lag by one to six
+// steps. A step of 8 cycles puts the late links about one short section apart, so
+// that they close at different queue positions in the same few cycles, and a step of
+// 60 cycles puts them several events apart. The step is drawn for each burst. Each
+// link of skip_links skips an event (not the last of its burst, and never two in a row)
+// with a chance of skip_percent and sends the next event's section at once. Two or more
+// held L0s also get their L1As at once when two links are about to close a section
+// with another one queued, so that the L1As meet the header checks that follow.
 localparam int CopyHoldCycles = 80;
+localparam int CopyStepShort = 8;
+localparam int CopyStepLong = 60;
 
 task automatic copy_burst_traffic(int events, link_mask_t skip_links, int skip_percent);
   l0_fields_t held[$];  // taken, no L1A yet
@@ -181,6 +204,7 @@ task automatic copy_burst_traffic(int events, link_mask_t skip_links, int skip_p
   longint last_l0;
   int sent;
   int burst;
+  int step;
   sent = 0;
   last_l0 = -100;
   held_since = 0;
@@ -189,7 +213,8 @@ task automatic copy_burst_traffic(int events, link_mask_t skip_links, int skip_p
     @(posedge clk);
     if (copy_trig_free > now() + 1) continue;
     if (held.size() > 0 && (held.size() >= burst || sent == events ||
-                            now() - held_since >= CopyHoldCycles)) begin
+                            now() - held_since >= CopyHoldCycles ||
+                            (held.size() >= 2 && copy_closing() >= 2))) begin
       skip = {};
       foreach (held[index]) begin
         skip.push_back('0);
@@ -200,6 +225,9 @@ task automatic copy_burst_traffic(int events, link_mask_t skip_links, int skip_p
             skip[index][link] = 1'b1;
         end
       end
+      step = random_range(0, 1) ? CopyStepShort : CopyStepLong;
+      for (int link = 0; link < int'(NumLinks); link++)
+        copy_delay[link] = 1 + copy_rank[link] * step;
       foreach (held[index]) begin
         copy_message(TRIG_L1A, held[index], at);
         copy_sections(held[index], at, skip[index]);
@@ -220,13 +248,13 @@ endtask
 
 task automatic copy_lag_half();
   link_mask_t late;
-  int step;
+  int rank;
   late = copy_half();
-  step = 0;
+  rank = 0;
   for (int link = 0; link < int'(NumLinks); link++) begin
     if (!late[link]) continue;
-    step++;
-    copy_delay[link] = 60 * step;
+    rank++;
+    copy_rank[link] = rank;
   end
   $display("COPY: front ends of links %03h lag", late);
 endtask
@@ -239,12 +267,14 @@ task automatic test_copy_short_burst();
   if (!$value$plusargs("EVENTS=%d", events)) events = 1000;
   copy_lag_half();
   copy_burst_traffic(events, '0, 0);
-  $display("COPY: header checks right after a close %0d, %0d with other links moving, %0d crowded",
-           u_cov.copy_after_close, u_cov.copy_moving, u_cov.copy_crowded);
+  $display(
+      "COPY: header checks right after a close %0d, %0d with other links moving, %0d crowded, %0d among L1As",
+      u_cov.copy_after_close, u_cov.copy_moving, u_cov.copy_crowded, u_cov.copy_among_l1as);
   copy_expect_clean(events);
   check(u_cov.copy_moving >= events, $sformatf(
         "stimulus: %0d header checks right after a close with other links moving",
         u_cov.copy_moving));
+  check(u_cov.copy_among_l1as > 0, "stimulus: no header check right after a close among L1As");
   check_counters();
 endtask
 
@@ -265,11 +295,11 @@ task automatic test_copy_ahead_by_one();
   prompt = 0;
   late = 0;
   for (int link = 0; link < int'(NumLinks); link++) begin
-    if (copy_delay[link] == 1 && prompt < 2) begin
+    if (copy_rank[link] == 0 && prompt < 2) begin
       skip_links[link] = 1'b1;
       prompt++;
     end
-    if (copy_delay[link] > 1 && late < 2) begin
+    if (copy_rank[link] > 0 && late < 2) begin
       skip_links[link] = 1'b1;
       late++;
     end

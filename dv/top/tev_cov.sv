@@ -37,9 +37,11 @@ module tev_cov
   localparam int unsigned CopyMoving = 2;
   localparam int unsigned CopyCrowded = 3;
   localparam int unsigned CopyAhead = 4;
+  localparam int unsigned CopyAmongL1as = 5;
   localparam longint CopySoon = 4;  // cycles from the change of the expected event
   localparam longint CopyRecent = 8;  // cycles in which another link counts as moving
   localparam int CopyCrowd = 4;  // links moving at once
+  localparam int CopyL1aStream = 2;  // L1As presented since the close
 
   localparam int unsigned WhenIdle = 0;
   localparam int unsigned WhenTraffic = 1;
@@ -208,6 +210,7 @@ module tev_cov
       bins check_after_close_others_moving = {CopyMoving};
       bins check_after_close_crowded = {CopyCrowded};
       bins ahead_by_one_soon = {CopyAhead};
+      bins check_after_close_among_l1as = {CopyAmongL1as};
     }
   endgroup
 
@@ -461,10 +464,19 @@ module tev_cov
   int copy_moving;
   int copy_crowded;
   int copy_ahead;
+  int copy_among_l1as;
+  longint copy_l1a_at[$];  // model cycles of the L1As presented lately
 
   always @(posedge clk) begin
     for (int link = 0; link < int'(NumLinks); link++) copy_word[link] <= link_in[link];
   end
+
+  function automatic int l1as_since(longint from);
+    int count;
+    count = 0;
+    foreach (copy_l1a_at[index]) if (copy_l1a_at[index] >= from) count++;
+    return count;
+  endfunction
 
   task automatic sample_copies();
     longint now_cycle;
@@ -473,6 +485,10 @@ module tev_cov
     bit checked;
     link_in_t word;
     now_cycle = tb_top.u_model.cycle;
+    if (tb_top.u_model.held_valid && tb_top.u_model.held_msg.kind == TRIG_L1A)
+      copy_l1a_at.push_back(now_cycle);
+    while (copy_l1a_at.size() > 0 && now_cycle - copy_l1a_at[0] > CopySoon)
+      void'(copy_l1a_at.pop_front());
     for (int link = 0; link < int'(NumLinks); link++) begin
       word = copy_word[link];
       checked = 0;
@@ -507,6 +523,10 @@ module tev_cov
         if (moving >= CopyCrowd) begin
           copy_crowded++;
           u_copy.sample(CopyCrowded);
+        end
+        if (l1as_since(copy_changed[link]) >= CopyL1aStream) begin
+          copy_among_l1as++;
+          u_copy.sample(CopyAmongL1as);
         end
       end
       if (tb_top.u_model.lk_ahead_close[link] == now_cycle && moving > 0) begin
@@ -664,6 +684,8 @@ module tev_cov
     copy_moving = 0;
     copy_crowded = 0;
     copy_ahead = 0;
+    copy_among_l1as = 0;
+    copy_l1a_at.delete();
     for (int code = 0; code < 16; code++) seen_viol_count[code] = 0;
     for (int link = 0; link < int'(NumLinks); link++) begin
       seen_played[link] = 0;
