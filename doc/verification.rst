@@ -360,6 +360,21 @@ be given up by the design where the model matches it. No top-level test failed t
 way, but the model does not decide such headers, which the README lists as a known
 issue.
 
+The ``top_copy_*`` tests put header checks into that window on purpose and rely on
+the model's assumption, so a late copy that costs a link its section fails them with
+a stray count and a fragment the model does not match. The copy bus cannot be seen at
+the ports, so the cover group ``cg_copy`` in ``tev_cov`` samples the timing instead.
+It counts header checks within four cycles after the link's expected event changed,
+by an L1A or by the link's own close, and among the checks after a close those with
+another link moved to another event in the last eight cycles, those with four such
+links, those with two L1As or more since the close, and ahead-by-one headers. A hit
+shows that the window was reached, not that a copy was late. On the revision that
+added them, the six tests and ``top_smoke`` were run from one build with
+``dv/run.sh -k '^top_copy_|^top_smoke$'`` and all seven passed, so none of them has
+shown the loss. The burst and ahead-by-one tests also passed on seeds 3 to 12, and with 5,000 and
+3,000 events on two more seeds each, run by hand from the same build. Those runs are
+not in the test list.
+
 Before the close line, the last complete run was that of ``.ci/run`` on a fresh
 clone of the RTL of that time (see the README for its times). ``make coverage`` ran every test of
 ``dv/*/tests.list`` (220, of which 73 top-level) and all of them passed, with the

@@ -13,7 +13,6 @@ int copy_delay[NumLinks];  // cycles from the L1A to the earliest HEADER of its 
 int copy_rank[NumLinks];  // 0 for a link on time, else its place among the late ones
 int copy_skipped[NumLinks];  // events skipped by the front end
 longint copy_ends[NumLinks][$];  // cycle after the last word of each queued section
-int copy_events;  // events L1-accepted
 longint copy_trig_free;  // first cycle without a message scheduled
 
 task automatic copy_setup();
@@ -25,7 +24,6 @@ task automatic copy_setup();
     copy_skipped[link] = 0;
     copy_ends[link].delete();
   end
-  copy_events = 0;
   copy_trig_free = 0;
   u_trig.reaction_cycles = 1;
 endtask
@@ -70,7 +68,6 @@ task automatic copy_sections(l0_fields_t fields, longint l1a, link_mask_t skip);
   link_in_t words[$];
   longint start;
   longint first;
-  copy_events++;
   for (int link = 0; link < int'(NumLinks); link++) begin
     if (skip[link]) begin
       copy_skipped[link]++;
@@ -92,7 +89,8 @@ function automatic int copy_closing();
   int count;
   count = 0;
   for (int link = 0; link < int'(NumLinks); link++) begin
-    while (copy_ends[link].size() > 0 && copy_ends[link][0] <= now()) void'(copy_ends[link].pop_front());
+    while (copy_ends[link].size() > 0 && copy_ends[link][0] <= now())
+      void'(copy_ends[link].pop_front());
     if (copy_ends[link].size() >= 2 && copy_ends[link][0] - now() inside {[2 : 5]}) count++;
   end
   return count;
@@ -107,7 +105,7 @@ function automatic longint copy_backlog(link_mask_t links);
   return most;
 endfunction
 
-// Every link closes every event with a section of its own, none of them stray
+// Every link closes every event once, the skipped ones MISSING, and counts no stray word
 task automatic copy_expect_clean(int events);
   logic [31:0] value;
   string strays;
@@ -130,9 +128,8 @@ endtask
 // Six links send sections near the cap and six the shortest sections, each HEADER
 // in the cycle after the L1A or right after the END pair before it. An L0 goes out in
 // every bunch in which copy_room allows it, its L1A in the next cycle and the L2As in
-// the free cycles.
-// An L0 also waits while a long link has more than two sections queued, so that no
-// section meets its link deadline.
+// the free cycles. An L0 also waits while a long link has more than two sections
+// queued, so that no section meets its link deadline.
 task automatic test_copy_short_skew();
   l0_fields_t fields;
   l0_fields_t waiting[$];  // L1-accepted, no L2 decision yet
