@@ -246,14 +246,18 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_copy_short_skew_*``
      - six links with sections of 1000 to 1024 words beside six with sections of 0 to 4
        payload words, every HEADER in the cycle after its L1A or right after the END pair
-       before it, an L0 in every bunch with ``busy`` low and its L1A in the next cycle,
-       200 events; no link may count a stray word
+       before it, an L0 in every bunch that has room for it and its L1A in the next
+       cycle, 200 events; no link may count a stray word. In all three tests an L0 has
+       room with ``busy`` low and two slots and two claims free at the model's latest
+       returns, so that the model decides it. Here it also waits while a link has more
+       than two long sections queued, so that none meets its link deadline
    * - ``top_copy_short_burst_*``
      - sections of 0 to 4 payload words back to back on all twelve links, L1As in bursts
        of two to five in consecutive cycles, and the front ends of six links one to six
        steps late, a step of 8 cycles (about one section) or 60 cycles (several events)
        drawn for each burst, so that the links stand at different queue positions, 1000
-       events; no link may count a stray word
+       events; a burst also goes out early when two links are about to close a section
+       with another one queued; no link may count a stray word
    * - ``top_copy_ahead_by_one_*``
      - the bursts above with four links, two on time and two late, that skip an event
        and send the next event's section at once, 600 events; every skipped event closes
@@ -368,12 +372,13 @@ It counts header checks within four cycles after the link's expected event chang
 by an L1A or by the link's own close, and among the checks after a close those with
 another link moved to another event in the last eight cycles, those with four such
 links, those with two L1As or more since the close, and ahead-by-one headers. A hit
-shows that the window was reached, not that a copy was late. On the revision that
-added them, the six tests and ``top_smoke`` were run from one build with
-``dv/run.sh -k '^top_copy_|^top_smoke$'`` and all seven passed, so none of them has
-shown the loss. The burst and ahead-by-one tests also passed on seeds 3 to 12, and with 5,000 and
-3,000 events on two more seeds each, run by hand from the same build. Those runs are
-not in the test list.
+shows that the window was reached, not that a copy was late.
+
+On the revision that added them, the six tests and ``top_smoke`` were run from one
+build with ``dv/run.sh -k '^top_copy_|^top_smoke$'`` and all seven passed, so none of
+them has shown the loss. From the same build, the burst and ahead-by-one tests also
+passed on seeds 3 to 12, and with 5,000 and 3,000 events on two more seeds each, run
+by hand and not in the test list.
 
 Before the close line, the last complete run was that of ``.ci/run`` on a fresh
 clone of the RTL of that time (see the README for its times). ``make coverage`` ran every test of
