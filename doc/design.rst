@@ -311,52 +311,69 @@ A link tells the controller its position and which copies it lacks. The controll
 asks for the expected event's copy only when that event does not close at once, for
 the next event's copy unless both close at once, and, while the expected event
 closes at once, for the event two positions ahead, which is the next event by the
-time it arrives. The bus takes the event of an L1 accept in the cycle after the
-accept if a link is at the tail or one event behind it. Otherwise it takes the first
-asked-for queue index at or after a rotating pointer, leaving out the index it
-already carries.
+time it arrives. The copy bus takes the first asked-for queue index at or after a
+rotating pointer, leaving out the index it already carries.
 
-Wait bound. An asked-for index waits behind at most seven other indices, so it is
-picked after at most eight cycles without an L1 accept on the bus. An L1 accept takes
-a slot waiting for its L1, and slots enter that state only by L0s, one message a
-cycle, so at most ``8 + n`` of ``2n + 8`` consecutive cycles carry an accept. An index
-is therefore picked within 24 cycles of being asked for, goes out in the next cycle
-and is in the copy at the end of it. A link holds a copy at the latest 25 cycles
-after it needs it. ``tev_mec`` asserts the 24 cycles for every index, and the
-control-path testbench checks each modelled link's wait.
+The event of an L1 accept does not use the copy bus. It goes out in the cycle after
+the accept on lines of its own (the accept bus, 36 flops in ``tev_mec``), at queue
+position tail - 1, for the links at the tail or one event behind it. A link still
+loads one copy a cycle through its one aligner: the event on the copy bus if the
+link can use it, else the accepted event. Both can be of use only to a link one
+event behind the tail whose expected event arrives on the copy bus in the cycle
+after the accept. The rotation pointer then stands at the next index, which is the
+accepted event, and the link asks for it as its next event, so the copy bus sends
+it in the following cycle.
 
-The wait does not show at the ports in the usual traffic:
+Wait bound. No accept takes a cycle of the copy bus, so an asked-for index waits
+only behind other asked-for indices. Every pick moves the pointer past the picked
+index, so the indices between the pointer and a waiting index are passed in order,
+each once, and there are at most seven of them. An index is therefore picked at the
+latest in the eighth cycle in which it is asked for, goes out in the next cycle and
+is in the copy at the end of that cycle. A close in parser cycle c shows in the
+link's position in c + 1, so the copy of the event that the close made the next one
+can be read from c + 10 at the latest. An event accepted in cycle a (the cycle in
+which the accept is acted on) can be read from a + 2 by a link at the tail and from
+a + 3 at the latest by a link one event behind it. ``tev_mec`` asserts the eight
+cycles for every index, and the control-path testbench checks each modelled link's
+wait against the same bound, ``NumSlots`` cycles.
 
-* A link needs one new copy for each event it closes, and the copy of its next event
-  is asked for in the cycle after the close that makes it next. With no other index
-  asked for, it is in the copy two cycles later. The earliest header check after a
-  close is three cycles after it (HEADER, event word, bunch word), and it reads the
-  next event's copy only for the ahead-by-one rule.
-* The expected event's copy was loaded as the next event's copy while the section
-  before it was open, and an injector lane plays an event only once the receiver
-  holds its copy. A lane's shortest section takes seven cycles, so the HEADER of a
-  waiting event still follows two cycles after the close.
-* While events close at once one per cycle, the controller sends the copy two
-  positions ahead, so the first event that does not close at once is loaded in the
-  cycle it becomes expected, and the check opens its section in the same cycle as
-  before. The event after it is loaded one cycle later, which delays only an
-  ahead-by-one match.
-* A waiting check holds words, so a copy that arrives before the fifth payload word
-  or the next HEADER changes only the cycle of the verdict. Closes are returned
-  within the bounds of the specification (Return timing), 48 cycles after the
-  closing word.
+The bound is shorter than the shortest section can exhaust the wait. A section
+takes at least five words (HEADER, two header words, END pair). After a close in
+parser cycle c, the next HEADER is parsed in c + 1 at the earliest, its section
+closes in c + 5, and the bunch word of the section after it is checked in c + 8.
+That check needs the copy of the event that became the next one with the close in
+c. If the copy is missing, the check waits and gives the header up on the next
+HEADER, in c + 11 at the earliest, or on the fifth payload word, in c + 13. The
+copy is there from c + 10. A bunch word parsed in the cycle after an accept is acted
+on is the earliest a link can check an accepted event, and the wait ends three
+cycles later at the earliest, with the copy there from a + 3. The section of an
+event outside the link's mask is stray, but its five words leave the same time for
+the event after it. A link whose front end sends one section for each L1-accepted
+event, in order, therefore never gives a header up for a missing copy.
 
-The wait shows when a header ahead by one follows within two cycles of the close
-that made its event the next one, or arrives while links at different queue
-positions ask for different events, and the header's section ends with a HEADER
-before the copy arrives. The check then gives the header up as stray. The
-specification states this (Header check, Played sections). The link and injector
-testbenches check the two-cycle timing with a model of the bus, the link test
-``advance_twice`` covers two closes in a row followed at once by a header that needs
-the new copy, and ``advance_twice_busy`` the same under a bus that serves other
-links in up to two cycles in a row. A top-level assertion (``tev_top``) checks that
-every loaded copy equals the event the queue holds at its position, which is what
-the old multiplexer gave.
+* A header ahead by one reads the copy of the event after the expected one. When it
+  follows at once the close that made that event the next one, it is checked in
+  c + 3 and its wait can end in c + 6 or c + 8, before the copy is there. The
+  header is then given up as stray. The specification states the condition (Header
+  check).
+* The copy of an event two positions ahead, sent while the expected event closes at
+  once, is missed when it arrives in a cycle in which the link does not close, and
+  is asked for again. This happens only during a link reset, which holds the
+  closes back. The bound counts from the close, so it still holds.
+* Closes are returned within the bounds of the specification (Return timing), 48
+  cycles after the closing word, which a waiting check does not change.
+
+The link test ``copy_late`` sends the shortest sections back to back while the bus
+model serves other links in up to seven cycles in a row, first with a full queue and
+then with every event accepted just before its HEADER, and no header may be given
+up. ``advance_twice`` covers two closes in a row followed at once by a header that
+needs the new copy, and ``advance_twice_busy`` the same under a bus that serves
+other links in up to two cycles in a row. The control-path test ``copy_worst`` runs
+all twelve modelled links through short sections of five to eight cycles, spread
+over the queue with the fast ones waiting at the tail, while the trigger sends an
+L0, L1A and L2A for every event as fast as the slots allow. A top-level assertion
+(``tev_top``) checks that every loaded copy equals the event the queue holds at its
+position.
 
 Area. The figures below are the chip areas of the Yosys reports of ``make synth
 TOP=tev_ctrl``, ``make synth TOP=tev_link_rx`` and ``make synth TOP=tev_pattern_inj``

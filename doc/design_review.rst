@@ -369,3 +369,39 @@ stages on the long paths. One reviewer read these changes against the requiremen
        word of each link recomputed over its payload; ``top_r22_scoreboard`` (a
        change of any word of a fragment is caught by both checks); ``top_model_check``
        (fragments computed by hand)
+
+Copy bus
+--------
+
+Working the copy bus through the header check with short sections found one more
+case of data loss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R23
+     - Link n closes event E-1 in cycle c and asks for the copy of E+1, its new next
+       event, in c + 1. E's section is five words and closes in c + 5, and E+1's
+       bunch word is checked in c + 8 against that copy. With other links asking at
+       other queue positions and L1 accepts taking the bus first, the copy could come
+       as late as c + 26, while the wait gives the header up on the next HEADER in
+       c + 11 or the fifth payload word in c + 13. E+1's section was lost although
+       the front end followed the protocol.
+     - data loss
+     - The event of an L1 accept goes out on an accept bus of its own, so the copy bus
+       only rotates over asked-for indices and sends each within eight cycles. A
+       copy made necessary by a close is there from c + 10, and the copy of an
+       accepted event from the third cycle after the accept at the latest. The
+       specification states the bound and the one case left, a header ahead by one
+       that follows the close within three cycles.
+     - ``link_rx_copy_late`` (five-word sections back to back, bus busy up to seven
+       cycles in a row, with a full queue and with each event accepted just before
+       its HEADER); ``ctrl_copy_worst`` (every modelled link's wait within eight
+       cycles under dense L0, L1A and L2A traffic); the wait assertion in
+       ``tev_mec`` and the copy assertion in ``tev_top`` in every top-level test

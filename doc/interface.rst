@@ -207,10 +207,29 @@ follows a section of the link. The check then waits for at most five cycles and
 holds at most four words, so a section is never lost this way.
 
 A link compares headers with its own copies of its expected event and of the event
-after it, which the event controller sends to all links one event a cycle. The link
-holds the copy of an event at the latest 25 cycles after the event became its
-expected event or the event after it. The check also waits, under the rules above,
-while a copy that it compares with is still missing.
+after it, which the event controller sends to all links. The check also waits, under
+the rules above, while a copy that it compares with is still missing. Cycles below
+are counted from the cycle in which the link closes an event (the cycle after its
+second END word) and from the cycle in which an L1A is acted on. Every word that
+arrives at the link in or after these cycles is checked with the copy:
+
+* from the ninth cycle after a close, the copy of the event that the close made the
+  event after the expected one;
+* from the second cycle after an L1A is acted on, the copy of its event, if the link
+  had no expected event or the accepted event is the one after the expected one.
+
+A front end that sends one section for each L1-accepted event, in L1-accept order,
+never loses a section this way, also when its sections are as short as five words
+and follow each other without a gap. The section of an event outside the link's
+mask is stray but still counts for this.
+
+A header ahead by one is compared with the copy of the event after the expected
+one. If that event became the event after the expected one by a close, and the word
+that ends the wait (a HEADER, a fifth payload word or an eighth word other than
+IDLE) arrives before the ninth cycle after that close, the copy can still be missing
+and the header can be given up as stray. This can happen only when its HEADER
+arrives no later than the third cycle after that close. Otherwise the header is
+decided as above.
 
 A HEADER always ends whatever the link is doing. An open section closes with flag
 NO_END, also when it is being consumed after the cap or a reject. A stray header
@@ -1333,7 +1352,8 @@ Played sections
 The lane plays one section for every event that the link is expected to send. It
 starts a section when the link's expected event has the link in its mask, its link
 deadline has not passed, the lane has not yet played it and the receiver holds its
-copy of the event or loads it in that cycle (see Header check). An event that is
+copy of the event or loads it in that cycle. The copy arrives within the bounds of
+Header check, so a played section is never given up for a missing copy. An event that is
 already L2-rejected is still played, as a front end would send it, and the receiver
 consumes it as described under Reject. The lane plays one event at a time and starts the next
 one only after the receiver has closed the previous one and moved on to its next

@@ -68,7 +68,11 @@ module tev_link_rx #(
   // after it. A close leaves the copy of the next event in place, and the freed copy
   // waits for the event after that on the MEC's bus. Loads do not depend on this
   // cycle's close, so an event on the bus for two positions ahead is missed in the
-  // cycle of a close and asked for again.
+  // cycle of a close and asked for again. One copy loads a cycle, from the asked-for
+  // event if this link can use it and else from the accepted one, so one aligner
+  // serves both. An accepted event missed that way is asked for on the bus, where
+  // the rotation takes it in the next cycle, being the index after the one just
+  // loaded.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
 
@@ -80,9 +84,15 @@ module tev_link_rx #(
   } copy_t;
 
   ptr_t                    at;  // queue position of the expected event
-  ptr_t                    load_at;
+  logic                    load_odd;  // parity of the loaded position
   ptr_t                    load_ahead;
   logic                    load_near;
+  ptr_t                    bus_at;
+  ptr_t                    bus_ahead;
+  logic                    bus_use;
+  ptr_t                    accept_at;
+  ptr_t                    accept_ahead;
+  logic                    accept_use;
   logic             [ 1:0] loaded;
   logic             [ 1:0] load;
   copy_t                   copy                                        [2];
@@ -91,18 +101,26 @@ module tev_link_rx #(
   tev_pkg::bc_cnt_t        bc_wrap;
   copy_t                   load_copy;
 
-  assign load_at = ptr_t'(exp.load_pos);
-  assign load_ahead = load_at - at;
-  assign load_near = exp.load_valid && load_ahead < ptr_t'(2);
+  // SOURCE
+  assign bus_at = ptr_t'(exp.load_pos);
+  assign bus_ahead = bus_at - at;
+  assign bus_use = exp.load_valid && bus_ahead < ptr_t'(2) && !loaded[bus_at[0]];
+  assign accept_at = ptr_t'(exp.tail) - 1'b1;
+  assign accept_ahead = accept_at - at;
+  assign accept_use = exp.accept_valid && accept_ahead < ptr_t'(2) && !loaded[accept_at[0]];
+
+  assign load_odd = bus_use ? bus_at[0] : accept_at[0];
+  assign load_ahead = bus_use ? bus_ahead : accept_ahead;
+  assign load_near = bus_use || accept_use;
 
   // The bunch counter is aligned once, as it is copied.
-  assign bc_sum = {1'b0, exp.load_bc} + {1'b0, bc_offset};
-  assign load_copy.evt = exp.load_evt;
+  assign bc_sum = {1'b0, bus_use ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
+  assign load_copy.evt = bus_use ? exp.load_evt : exp.accept_evt;
   assign bc_wrap = bc_sum[11:0] - orbit_len;
   assign load_copy.bc = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
 
   for (genvar j = 0; j < 2; j++) begin : g_copy
-    assign load[j] = load_near && load_at[0] == (j == 1) && !loaded[j];
+    assign load[j] = load_near && load_odd == (j == 1) && !loaded[j];
 
     tev_gated_reg #(
         .data_t(copy_t)

@@ -277,14 +277,14 @@ module tev_mec #(
 
   // EXPECTED EVENTS
   // The links select their slot and its state from the queue and per-slot vectors
-  // themselves. Each cycle one event goes out for the links to copy: the event of
-  // an L1 accept, which a link at the tail needs at once, or else the next event
-  // in rotation that a link asks for. The event on the bus is not asked for again.
+  // themselves. Each cycle two events go out for the links to copy: the next event
+  // in rotation that a link asks for, and the event of an L1 accept, which a link at
+  // the tail needs at once. The accept never takes the rotation's cycle, so an
+  // asked-for index waits behind at most NumSlots - 1 others. The event on the bus
+  // is not asked for again.
   typedef logic [NumSlots-1:0] onehot_t;
 
-  ptr_t     link_at                                         [NumLinks];
-  logic     push;  // a link needs the event of an L1 accept
-  logic     push_now;
+  ptr_t     link_at                                                                [NumLinks];
   onehot_t  wanted;
   onehot_t  on_bus;
   onehot_t  pick;
@@ -294,17 +294,17 @@ module tev_mec #(
   logic     load_valid;
   evt_cnt_t load_evt;
   bc_cnt_t  load_bc;
+  logic     accept_valid;  // the event of the L1 accept one cycle ago, at tail - 1
+  evt_cnt_t accept_evt;
+  bc_cnt_t  accept_bc;
 
   // A link closes an event outside its mask or past its deadline without reading
   // its copy, one such event a cycle. While its expected event is one of them, the
   // link is sent the event two positions ahead, which is the event after its
   // expected one by the time it arrives, and not the event after the expected one
-  // if that closes the same way. The event of an L1 accept goes out at once only if
-  // a link is at the tail or one event behind it, and is otherwise asked for later
-  // like any other.
+  // if that closes the same way.
   always_comb begin
     wanted = '0;
-    push   = 1'b0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
       ptr_t   next_at;
       ptr_t   ahead_at;
@@ -323,9 +323,6 @@ module tev_mec #(
       next_slot   = queue[next_at[IndexWidth-1:0]];
       at_skip     = !link_mask[at_slot][l] || link_late[at_slot];
       next_skip   = !link_mask[next_slot][l] || link_late[next_slot];
-      if (!at_queued || (link_pos[l].need_next && !next_queued)) begin
-        push = 1'b1;
-      end
       if (link_pos[l].need_exp && at_queued && !at_skip) begin
         wanted[link_at[l][IndexWidth-1:0]] = 1'b1;
       end
@@ -363,29 +360,27 @@ module tev_mec #(
   // index belongs to the next turn of the position counter.
   ptr_t    next_load_pos;
   onehot_t next_load_slot;
-
-  assign push_now = l1_accept && push;
+  onehot_t accept_slot;
 
   always_comb begin
     next_load_pos = {head[IndexWidth] ^ (pick_index < head[IndexWidth-1:0]), pick_index};
     next_load_slot = '0;
     next_load_slot[queue[pick_index]] = 1'b1;
-    if (push_now) begin
-      next_load_pos = tail;
-      next_load_slot = '0;
-      next_load_slot[decision_slot[IndexWidth-1:0]] = 1'b1;
-    end
+    accept_slot = '0;
+    accept_slot[decision_slot[IndexWidth-1:0]] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_valid <= 1'b0;
-      load_pos   <= '0;
-      rotation   <= '0;
+      load_valid   <= 1'b0;
+      load_pos     <= '0;
+      rotation     <= '0;
+      accept_valid <= 1'b0;
     end else begin
-      load_valid <= push_now || pick != '0;
-      load_pos   <= next_load_pos;
-      if (!push_now && pick != '0) begin
+      load_valid   <= pick != '0;
+      load_pos     <= next_load_pos;
+      accept_valid <= l1_accept;
+      if (pick != '0) begin
         rotation <= pick_index + 1'b1;
       end
     end
@@ -394,24 +389,35 @@ module tev_mec #(
   always_ff @(posedge clk) begin
     evt_cnt_t evt;
     bc_cnt_t  bc;
-    evt = '0;
-    bc  = '0;
+    evt_cnt_t new_evt;
+    bc_cnt_t  new_bc;
+    evt     = '0;
+    bc      = '0;
+    new_evt = '0;
+    new_bc  = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      evt = evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_load_slot[s]}});
-      bc  = bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_load_slot[s]}});
+      evt     = evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_load_slot[s]}});
+      bc      = bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_load_slot[s]}});
+      new_evt = new_evt | (slot_evt[s] & {$bits(evt_cnt_t) {accept_slot[s]}});
+      new_bc  = new_bc | (slot_bc[s] & {$bits(bc_cnt_t) {accept_slot[s]}});
     end
-    load_evt <= evt;
-    load_bc  <= bc;
+    load_evt   <= evt;
+    load_bc    <= bc;
+    accept_evt <= new_evt;
+    accept_bc  <= new_bc;
   end
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      link_exp[l]            = '0;
-      link_exp[l].tail       = queue_pos_t'(tail);
-      link_exp[l].load_valid = load_valid;
-      link_exp[l].load_pos   = queue_pos_t'(load_pos);
-      link_exp[l].load_evt   = load_evt;
-      link_exp[l].load_bc    = load_bc;
+      link_exp[l]              = '0;
+      link_exp[l].tail         = queue_pos_t'(tail);
+      link_exp[l].load_valid   = load_valid;
+      link_exp[l].load_pos     = queue_pos_t'(load_pos);
+      link_exp[l].load_evt     = load_evt;
+      link_exp[l].load_bc      = load_bc;
+      link_exp[l].accept_valid = accept_valid;
+      link_exp[l].accept_evt   = accept_evt;
+      link_exp[l].accept_bc    = accept_bc;
       for (int unsigned s = 0; s < NumSlots; s++) begin
         link_exp[l].slots[s]     = slot_t'(queue[s]);
         link_exp[l].enabled[s]   = link_mask[s][l];
@@ -570,10 +576,9 @@ module tev_mec #(
   end
 
   // The event on the bus is that of a queued position, and a position a link asks
-  // for goes out within the bound of the design notes: a picked index waits behind
-  // at most NumSlots - 1 others, and at most NumSlots L1 accepts plus one for every
-  // L0 in the window take the bus first.
-  localparam int unsigned LoadWaitBound = 3 * NumSlots;
+  // for is picked within NumSlots cycles, because the rotation passes at most
+  // NumSlots - 1 other indices first.
+  localparam int unsigned LoadWaitBound = NumSlots;
 
   index_t load_index;
   int unsigned want_wait[NumSlots];
@@ -599,8 +604,12 @@ module tev_mec #(
                    load_bc == slot_bc[queue[load_index]])
   else $error("tev_mec: event on the bus differs from its slot");
 
+  assert property (accept_valid |-> accept_evt == slot_evt[queue[index_t'(tail - 1'b1)]] &&
+                   accept_bc == slot_bc[queue[index_t'(tail - 1'b1)]])
+  else $error("tev_mec: accepted event on the bus differs from the tail's slot");
+
   for (genvar i = 0; i < NumSlots; i++) begin : gen_wait_checks
-    assert property (want_wait[i] < LoadWaitBound)
+    assert property (want_wait[i] <= LoadWaitBound)
     else $error("tev_mec: queue index %0d asked for %0d cycles", i, want_wait[i]);
   end
 

@@ -206,22 +206,25 @@ package tev_pkg;
   // EXPECTED EVENTS OF THE LINKS
   // Every link keeps its own queue position and a copy of its expected event and of
   // the event after it. The MEC drives the queue and the per-slot state from flops,
-  // and one event a cycle for the links to copy: the event of an L1 accept, else an
-  // event that a link still needs.
+  // and two events a cycle for the links to copy: one that a link still needs, and
+  // the event of the L1 accept of the cycle before, which sits at the tail.
   localparam int unsigned QueuePosWidth = SlotWidth + 1;
 
   typedef logic [QueuePosWidth-1:0] queue_pos_t;
 
   typedef struct packed {
-    logic [MaxSlots-1:0][SlotWidth-1:0] slots;       // slot at each queue index
+    logic [MaxSlots-1:0][SlotWidth-1:0] slots;         // slot at each queue index
     queue_pos_t                         tail;
-    logic [MaxSlots-1:0]                enabled;     // the link's bit of each link mask
-    logic [MaxSlots-1:0]                timed_out;   // link deadline of the slot has passed
-    logic [MaxSlots-1:0]                rejected;    // L2 reject (or L2 timeout) known
+    logic [MaxSlots-1:0]                enabled;       // the link's bit of each link mask
+    logic [MaxSlots-1:0]                timed_out;     // link deadline of the slot has passed
+    logic [MaxSlots-1:0]                rejected;      // L2 reject (or L2 timeout) known
     logic                               load_valid;
-    queue_pos_t                         load_pos;    // queue position of the event below
+    queue_pos_t                         load_pos;      // queue position of the event below
     evt_cnt_t                           load_evt;
-    bc_cnt_t                            load_bc;     // trigger bunch counter
+    bc_cnt_t                            load_bc;       // trigger bunch counter
+    logic                               accept_valid;  // event at tail - 1, just accepted
+    evt_cnt_t                           accept_evt;
+    bc_cnt_t                            accept_bc;
   } link_exp_t;
 
   // Link to MEC, from flops of the link

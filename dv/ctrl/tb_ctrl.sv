@@ -190,7 +190,9 @@ module tb_ctrl;
   // LINK COPIES
   // Each modelled link keeps its queue position and two copies as the receiver
   // does: copy j holds the position of parity j among the expected event and the
-  // one after it, loaded from the bus and dropped when its event closes.
+  // one after it, loaded from the bus and dropped when its event closes. One copy
+  // loads a cycle, the asked-for event if the link can use it, else the accepted
+  // one.
   localparam int unsigned PosCount = 2 * NumSlots;
 
   int link_at[NumLinks];
@@ -200,6 +202,9 @@ module tb_ctrl;
   int copy_wait[NumLinks][2];  // cycles a needed copy has been missing
   int copy_wait_max;
   int copy_wait_limit;  // longest wait allowed in this test
+  int copy_conflicts;  // cycles in which a link could load from both buses
+  int accepts_while_waiting;  // accepted events sent while a link waited for a copy
+  int adv_period;  // fewest cycles between closes, -1 for random delays
   int dead_link;  // this link closes only overdue events, -1 none
   int dead_closes;  // overdue events the dead link closed
   int dead_in_row;  // of them, closes in the cycle after the one before
@@ -251,15 +256,27 @@ module tb_ctrl;
       end
     end else begin
       for (int l = 0; l < NumLinks; l++) begin
-        int ahead;
-        ahead = (int'(link_exp[l].load_pos) - link_at[l] + PosCount) % PosCount;
+        int bus_ahead;
+        int accept_pos;
+        int accept_ahead;
+        bit bus_use;
+        bit accept_use;
+        bus_ahead = (int'(link_exp[l].load_pos) - link_at[l] + PosCount) % PosCount;
+        accept_pos = (int'(link_exp[l].tail) + PosCount - 1) % PosCount;
+        accept_ahead = (accept_pos - link_at[l] + PosCount) % PosCount;
+        bus_use = link_exp[l].load_valid && bus_ahead < 2 &&
+            !copy_loaded[l][int'(link_exp[l].load_pos)%2];
+        accept_use = link_exp[l].accept_valid && accept_ahead < 2 && !copy_loaded[l][accept_pos%2];
+        if (bus_use && accept_use) copy_conflicts++;
         for (int j = 0; j < 2; j++) begin
           bit load;
-          load = link_exp[l].load_valid && ahead < 2 && int'(link_exp[l].load_pos) % 2 == j &&
-              !copy_loaded[l][j];
-          if (load) begin
+          load = bus_use ? int'(link_exp[l].load_pos) % 2 == j : accept_use && accept_pos % 2 == j;
+          if (load && bus_use) begin
             copy_evt[l][j] <= link_exp[l].load_evt;
             copy_bc[l][j]  <= link_exp[l].load_bc;
+          end else if (load) begin
+            copy_evt[l][j] <= link_exp[l].accept_evt;
+            copy_bc[l][j]  <= link_exp[l].accept_bc;
           end
           copy_loaded[l][j] <= (copy_loaded[l][j] || load) && !(link_adv[l] && link_at[l] % 2 == j);
           if (copy_needed(l, j) && !copy_loaded[l][j] && !load) begin
@@ -273,6 +290,14 @@ module tb_ctrl;
           end
         end
         if (link_adv[l]) link_at[l] <= (link_at[l] + 1) % PosCount;
+      end
+      if (link_exp[0].accept_valid) begin
+        bit waiting;
+        waiting = 0;
+        for (int l = 0; l < NumLinks; l++) begin
+          for (int j = 0; j < 2; j++) if (copy_wait[l][j] > 0) waiting = 1;
+        end
+        if (waiting) accepts_while_waiting++;
       end
     end
   end
@@ -340,7 +365,9 @@ module tb_ctrl;
             if (dead_adv_before) dead_in_row++;
           end
         end else if (view_valid(l)) begin
-          if (adv_wait[l] < 0) begin
+          if (adv_wait[l] < 0 && adv_period >= 0) begin
+            adv_wait[l] = adv_period - 1 + pick(0, 3);
+          end else if (adv_wait[l] < 0) begin
             adv_wait[l] = (l == slow_link && chance(20)) ? pick(0, slow_delay_max) :
                 pick(0, adv_delay_max);
           end
@@ -755,7 +782,8 @@ module tb_ctrl;
     cmd_ready_pct = 70;
     bld_delay_max = 10;
     dead_link = -1;
-    copy_wait_limit = 3 * NumSlots + 1;
+    copy_wait_limit = NumSlots;
+    adv_period = -1;
   endtask
 
   // Resets the block and the models; fill_done rises FillCycles later.
@@ -1677,6 +1705,57 @@ module tb_ctrl;
              dead_closes, dead_in_row, copy_wait_max);
   endtask
 
+  // COPY BUS UNDER LOAD
+  // Every link closes a short section every five to eight cycles at random, so the
+  // links spread over the queue and the fast ones wait at the tail, while the trigger
+  // sends an L0, L1A and L2A for every event as fast as the slots allow. Every
+  // modelled link's wait for a copy is checked against the bound of the design
+  // notes, NumSlots cycles.
+  task automatic test_copy_worst();
+    ctl.link_timeout = 1000;
+    ctl.l1_timeout   = 400;
+    ctl.l2_timeout   = 800;
+    ctl.l2_win_max   = 700;
+    reset_block();
+    fill();
+    copy_wait_max = 0;
+    copy_conflicts = 0;
+    accepts_while_waiting = 0;
+    adv_period = 5;
+    pages_unused = 1;
+    close_delay_max = 0;
+    pop_pct = 100;
+    push_pct = 100;
+    cmd_ready_pct = 100;
+    bld_delay_max = 0;
+    for (int round = 0; round < 3; round++) begin
+      longint   due;
+      evt_cnt_t evt;
+      due = bunches + 2;
+      evt = evt_cnt_t'(round * 1000);
+      for (int n = 0; n < 600; n++) begin
+        plan_at(due, make_msg(TRIG_L0, evt));
+        plan_at(due + longint'(ctl.l1_win_min), make_msg(TRIG_L1A, evt));
+        plan_at(due + longint'(ctl.l2_win_min), make_msg(TRIG_L2A, evt));
+        due += 2;
+        evt = evt + 1'b1;
+      end
+      run_plan(cycle + 200000);
+      if (plan.size() != 0) fail("plan not finished");
+      drain(20000);
+      halt_clear = 1'b1;
+      idle(1);
+      halt_clear = 1'b0;
+      viol_log.delete();
+      cmd_log.delete();
+    end
+    $display(
+        "copy bus: wait at most %0d, %0d accepts while a link waited, %0d conflicts, %0d cycles",
+        copy_wait_max, accepts_while_waiting, copy_conflicts, cycle);
+    if (accepts_while_waiting < 200) fail("too few accepts met a waiting link");
+    if (copy_wait_max < NumSlots / 2) fail("the bus was never busy for long");
+  endtask
+
   initial begin
     start("random", "ctrl_");
     cycle = 0;
@@ -1706,6 +1785,7 @@ module tb_ctrl;
       "seq_prev": test_seq_prev();
       "random": test_random();
       "dead_link": test_dead_link();
+      "copy_worst": test_copy_worst();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -189,14 +189,16 @@ module tb_inject_link;
 
   // CONTROLLER SIDE
   // Queue positions count the events pushed since reset. The event pushed in a
-  // cycle goes out on the copy bus in the next cycle if the receiver is at the tail
-  // or one behind it. Otherwise the bus carries a copy the receiver asks for.
+  // cycle goes out on the accept bus in the next cycle, and the copy bus carries a
+  // copy the receiver asks for.
   localparam int unsigned PosCount = 2 * Cfg.NumSlots;
 
   int unsigned head_at;  // queue position of queue[0]
   bit          bus_valid;
   event_t      bus_event;
   int unsigned bus_at;
+  bit          accept_valid;
+  event_t      accept_event;
 
   function automatic link_exp_t exp_of_queue();
     link_exp_t value;
@@ -212,17 +214,17 @@ module tb_inject_link;
     value.load_pos   = queue_pos_t'(bus_at % PosCount);
     value.load_evt   = bus_event.evt;
     value.load_bc    = bus_event.bc;
+    value.accept_valid = accept_valid;
+    value.accept_evt   = accept_event.evt;
+    value.accept_bc    = accept_event.bc;
     return value;
   endfunction
 
   function automatic void drive_bus(bit pushed);
     bus_valid = 1'b0;
-    if (pushed && (int'(pos.pos) == int'((head_at + queue.size() - 1) % PosCount) ||
-                   (pos.need_next && int'(pos.pos) == int'((head_at + queue.size() - 2) % PosCount)))) begin
-      bus_valid = 1'b1;
-      bus_event = queue[queue.size()-1];
-      bus_at    = head_at + queue.size() - 1;
-    end else if (pos.need_exp && queue.size() != 0 && !head_timed_out) begin
+    accept_valid = pushed;
+    if (pushed) accept_event = queue[queue.size()-1];
+    if (pos.need_exp && queue.size() != 0 && !head_timed_out) begin
       bus_valid = 1'b1;
       bus_event = queue[0];
       bus_at    = head_at;

@@ -180,7 +180,8 @@ module tb_link_burst;
       .pos             (pos),
       .exp             (exp),
       .close_taken     (1'b0),
-      .bus_busy_percent(0)
+      .bus_busy_percent(0),
+      .bus_busy_run    (0)
   );
 
   function automatic logic [23:0] evt_of(int unsigned index);

@@ -8,7 +8,8 @@ module tb_link_exp #(
     input tev_pkg::link_pos_t [NumLinks-1:0] pos,
     output tev_pkg::link_exp_t exp,
     input logic close_taken,  // a close was taken, its slot is free
-    input int unsigned bus_busy_percent  // cycles in which the bus serves others
+    input int unsigned bus_busy_percent,  // cycles in which the bus serves others
+    input int unsigned bus_busy_run  // longest run of such cycles
 );
 
   import tb_link_rx_pkg::*;
@@ -21,7 +22,9 @@ module tb_link_exp #(
   int unsigned advanced[NumLinks];  // queue index of each link's expected event
   bit bus_valid;
   int unsigned bus_event;
-  int unsigned busy_run;  // cycles in a row given to other links, two at most
+  bit accept_valid;
+  int unsigned accept_event;
+  int unsigned busy_run;  // cycles in a row given to other links
   int unsigned serve_from;  // link asked first
 
   // QUEUE AND SLOT STATE FROM THE EVENT TABLE
@@ -40,13 +43,18 @@ module tb_link_exp #(
     exp.load_pos   = tev_pkg::queue_pos_t'(bus_event % PosCount);
     exp.load_evt   = ev_evt[bus_event];
     exp.load_bc    = ev_bc[bus_event];
+    exp.accept_valid = accept_valid;
+    exp.accept_evt   = ev_evt[accept_event];
+    exp.accept_bc    = ev_bc[accept_event];
   end
 
   // COPY BUS
-  // The event that enters the queue goes out in the next cycle if a link is at the
-  // tail or one event behind it. Otherwise an event a link asks for goes out, the
-  // link's expected one first, unless the bus serves other links in that cycle. The
-  // links are served in turn. An event on the bus is not sent again in the next cycle.
+  // The event that enters the queue goes out in the next cycle beside the bus. On
+  // the bus an event a link asks for goes out, the link's expected one first, unless
+  // the bus serves other links in that cycle, for at most bus_busy_run cycles in a
+  // row, and never right after the bus and the accepted event brought a link two
+  // events. The links are served in turn. An event on the bus is not sent again in the
+  // next cycle.
   // While the expected event closes without a section, the event two ahead is sent
   // instead of it, and the next one only if that does not close the same way.
   function automatic bit closes_at_once(int unsigned index);
@@ -90,6 +98,8 @@ module tb_link_exp #(
       closes_taken <= 0;
       bus_valid    <= 0;
       bus_event    <= 0;
+      accept_valid <= 0;
+      accept_event <= 0;
       busy_run     <= 0;
       serve_from   <= 0;
       for (int unsigned link = 0; link < NumLinks; link++) advanced[link] <= 0;
@@ -100,7 +110,6 @@ module tb_link_exp #(
       int unsigned want;
       bit          wanted;
       int unsigned served;
-      bit          near_tail;
       int unsigned lowest;
       lowest = ev_queued;
       for (int unsigned link = 0; link < NumLinks; link++) begin
@@ -143,22 +152,19 @@ module tb_link_exp #(
           served = link;
         end
       end
-      near_tail = 1'b0;
-      for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (advanced[link] == ev_queued || (pos[link].need_next && advanced[link] + 1 == ev_queued))
-          near_tail = 1'b1;
-      end
-
       busy_run <= 0;
+      accept_valid <= 1'b0;
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
         slot_busy[free_slot] <= 1'b1;
         ev_queued <= ev_queued + 1;
+        accept_valid <= 1'b1;
+        accept_event <= ev_queued;
       end
-      if (found && ev_queued < ev_total && ev_queued < ev_release && near_tail) begin
-        bus_valid <= 1'b1;
-        bus_event <= ev_queued;
-      end else if (bus_busy_percent != 0 && busy_run < 2 && rng(
+      // A link that loaded the bus's event could not take the accepted one after
+      // it, which the controller's rotation sends next.
+      if (bus_busy_percent != 0 && busy_run < bus_busy_run &&
+          !(bus_valid && accept_valid && accept_event == bus_event + 1) && rng(
               StreamExp
           ) % 100 < bus_busy_percent) begin
         // another link's event, or none

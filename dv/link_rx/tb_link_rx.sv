@@ -97,7 +97,8 @@ module tb_link_rx;
       .pos             (pos),
       .exp             (exp),
       .close_taken     (close_valid && close_ready),
-      .bus_busy_percent(cfg_bus_busy_percent)
+      .bus_busy_percent(cfg_bus_busy_percent),
+      .bus_busy_run    (cfg_bus_busy_run)
   );
 
   // The copies of the expected and next events are those of the event table.
@@ -1135,6 +1136,26 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
+  // The shortest sections back to back while the bus serves other links in up to
+  // NumSlots - 1 cycles in a row, the most the controller's rotation allows. In the
+  // first half the queue is full and every copy comes on the bus. In the second half
+  // each event enters the queue just before its HEADER is sent, so its copy comes
+  // with the accept, and a section ends in the cycle before the next one starts.
+  // No header may be given up.
+  task automatic build_copy_late();
+    cfg_gap_percent = 0;
+    cfg_bus_busy_percent = 90;
+    cfg_bus_busy_run = NumSlots - 1;
+    cfg_initial_release = 200;
+    define_events(400, 0);
+    for (int unsigned index = 0; index < 400; index++) begin
+      if (index >= 200) push_item(ItemRelease, index + 1);
+      push_item(ItemWaitQueued, index);
+      push_section_tight(index, rng(StreamTest) % 3, 1'b1);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // Eight one-word sections at a time, each closed by the next HEADER, so closes with
   // data come every four cycles, against a store that takes a close only after it has
   // waited eight cycles. All eight closes with data of a group wait at once.
@@ -1290,6 +1311,7 @@ module tb_link_rx;
     cfg_grant_delay_max    = 6;
     cfg_initial_release    = MaxEvents;
     cfg_bus_busy_percent   = 0;
+    cfg_bus_busy_run       = 2;
     ev_total               = 0;
     watchdog_limit         = watchdog_cycles(200_000);
     check_back_to_back     = 1'b0;
@@ -1328,6 +1350,7 @@ module tb_link_rx;
       "back_to_back": build_back_to_back();
       "advance_twice": build_advance_twice(1'b0);
       "advance_twice_busy": build_advance_twice(1'b1);
+      "copy_late": build_copy_late();
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();

@@ -58,6 +58,7 @@ package tb_link_rx_pkg;
   int unsigned cfg_grant_delay_max;
   int unsigned cfg_initial_release;  // events that may enter the exp queue at first
   int unsigned cfg_bus_busy_percent;  // copy bus cycles given to other links
+  int unsigned cfg_bus_busy_run;  // longest run of them
 
   // EVENT TABLE
   // Written by the test (definition, timeout and reject flags) and by the exp queue
