@@ -337,19 +337,22 @@ a + 3 at the latest by a link one event behind it. ``tev_mec`` asserts the eight
 cycles for every index, and the control-path testbench checks each modelled link's
 wait against the same bound, ``NumSlots`` cycles.
 
-The bound is shorter than the shortest section can exhaust the wait. A section
-takes at least five words (HEADER, two header words, END pair). After a close in
-parser cycle c, the next HEADER is parsed in c + 1 at the earliest, its section
-closes in c + 5, and the bunch word of the section after it is checked in c + 8.
-That check needs the copy of the event that became the next one with the close in
-c. If the copy is missing, the check waits and gives the header up on the next
-HEADER, in c + 11 at the earliest, or on the fifth payload word, in c + 13. The
-copy is there from c + 10. A bunch word parsed in the cycle after an accept is acted
-on is the earliest a link can check an accepted event, and the wait ends three
-cycles later at the earliest, with the copy there from a + 3. The section of an
-event outside the link's mask is stray, but its five words leave the same time for
-the event after it. A link whose front end sends one section for each L1-accepted
-event, in order, therefore never gives a header up for a missing copy.
+The bound is short enough for the shortest sections. A section takes at least five
+words (HEADER, two header words, END pair). Take event X, and let h be the parser
+cycle of the HEADER of the section before X's, that of X - 1. The close of X - 2,
+which makes X the next event, comes on the END pair before h or, if X - 2's check
+still waits then, in h at the latest, where that HEADER decides the check. X's
+copy can therefore be read from h + 10. The section of X - 1 ends in h + 4 at the
+earliest, X's bunch word is checked in h + 7, and a waiting check gives the header
+up on the next HEADER, in h + 10 at the earliest, or on the fifth payload word, in
+h + 12. At h + 10 the copy is there, so the check is decided. Without a wait the
+close comes on the END pair and one cycle is spare. A bunch word parsed in the
+cycle after an accept is acted on is the earliest a link can check an accepted
+event, and the wait ends three cycles later at the earliest, with the copy there
+from a + 3. The section of an event outside the link's mask is stray, but its five
+words leave the same time for the event after it. By induction over the events, a
+link whose front end sends one section for each L1-accepted event, in order, never
+gives a header up for a missing copy.
 
 * A header ahead by one reads the copy of the event after the expected one. When it
   follows at once the close that made that event the next one, it is checked in
@@ -364,9 +367,13 @@ event, in order, therefore never gives a header up for a missing copy.
   cycles after the closing word, which a waiting check does not change.
 
 The link test ``copy_late`` sends the shortest sections back to back while the bus
-model serves other links in up to seven cycles in a row, first with a full queue and
-then with every event accepted just before its HEADER, and no header may be given
-up. ``advance_twice`` covers two closes in a row followed at once by a header that
+model gives a cycle to other links with a chance of 90 % whenever every asked-for
+event can still go out within eight cycles, first with a full queue and then with every
+event accepted just before its HEADER, and no header may be given up. The first
+bus model served a link's asked-for events one after another with up to seven busy
+cycles before each, so the next event's copy could wait behind the expected one's
+for fifteen cycles, which the rotation never does. The test lost two sections
+against that model, so the bound must hold for each index, not for each link. ``advance_twice`` covers two closes in a row followed at once by a header that
 needs the new copy, and ``advance_twice_busy`` the same under a bus that serves
 other links in up to two cycles in a row. The control-path test ``copy_worst`` runs
 all twelve modelled links through short sections of five to eight cycles, spread
@@ -412,6 +419,45 @@ subtractor and the lane its aligner.
      - 1,285,004
      - 14,236
      - 15,168
+
+The accept bus was measured the same way, with ``make synth TOP=tev_ctrl`` and
+``make synth TOP=tev_link_rx`` on the revision before it and on the revision that
+added it (chip areas from the reports, flops counted as ``sg13g2_dfrbpq_1`` cells).
+The controller gained the 37 flops of the accept bus and its slot multiplexer, and
+lost the accept's priority on the copy bus. A link gained only logic, the source
+multiplexer of 36 bits in front of its aligner and the second position compare.
+Twelve links and the controller together grow by 23,835 um2, about 0.5 % of the
+macro area. ``make synth`` of the whole block was not run for this change, so the
+38.2 % above does not include it.
+
+.. list-table:: Accept bus, area before and after
+   :header-rows: 1
+
+   * - unit
+     - before (um2)
+     - after (um2)
+     - flops before
+     - flops after
+   * - ``tev_ctrl``
+     - 240,133
+     - 246,942
+     - 1,779
+     - 1,816
+   * - of it ``tev_mec``
+     - 113,384
+     - 119,957
+     - 672
+     - 709
+   * - ``tev_link_rx``, one link
+     - 70,191
+     - 71,610
+     - 798
+     - 798
+   * - controller and twelve links
+     - 1,082,422
+     - 1,106,257
+     - 11,355
+     - 11,392
 
 Closes
 ~~~~~~

@@ -400,8 +400,8 @@ case of data loss.
        accepted event from the third cycle after the accept at the latest. The
        specification states the bound and the one case left, a header ahead by one
        that follows the close within three cycles.
-     - ``link_rx_copy_late`` (five-word sections back to back, bus busy up to seven
-       cycles in a row, with a full queue and with each event accepted just before
-       its HEADER); ``ctrl_copy_worst`` (every modelled link's wait within eight
+     - ``link_rx_copy_late`` (five-word sections back to back, each asked-for copy
+       sent as late as eight cycles, with a full queue and with each event accepted
+       just before its HEADER); ``ctrl_copy_worst`` (every modelled link's wait within eight
        cycles under dense L0, L1A and L2A traffic); the wait assertion in
        ``tev_mec`` and the copy assertion in ``tev_top`` in every top-level test

@@ -24,8 +24,7 @@ module tb_link_exp #(
   int unsigned bus_event;
   bit accept_valid;
   int unsigned accept_event;
-  int unsigned busy_run;  // cycles in a row given to other links
-  int unsigned serve_from;  // link asked first
+  int unsigned asked_age[int unsigned];  // cycles each asked-for event has waited
 
   // QUEUE AND SLOT STATE FROM THE EVENT TABLE
   // Event k sits at queue position k modulo 16, as in the controller after reset.
@@ -50,40 +49,37 @@ module tb_link_exp #(
 
   // COPY BUS
   // The event that enters the queue goes out in the next cycle beside the bus. On
-  // the bus an event a link asks for goes out, the link's expected one first, unless
-  // the bus serves other links in that cycle, for at most bus_busy_run cycles in a
-  // row, and never right after the bus and the accepted event brought a link two
-  // events. The links are served in turn. An event on the bus is not sent again in the
-  // next cycle.
+  // the bus an event a link asks for goes out, unless the bus serves other links in
+  // that cycle. Every asked-for event goes out within bus_busy_run + 1 cycles of
+  // being asked for, as the controller's rotation sends every index within
+  // NumSlots cycles, so the bus serves others only while each asked-for event has
+  // that much slack after the ones asked for before it. The oldest is sent first.
+  // The bus also serves the link at once after the bus and the accepted event
+  // brought it two events, as the rotation then stands at the second one. An event
+  // on the bus is not asked for in that cycle.
   // While the expected event closes without a section, the event two ahead is sent
   // instead of it, and the next one only if that does not close the same way.
   function automatic bit closes_at_once(int unsigned index);
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
 
-  // Event that the link asks for, the same rules as the controller's.
-  function automatic bit want_of(int unsigned link, output int unsigned want);
+  // Events that the link asks for, the same rules as the controller's.
+  function automatic void add_wants(int unsigned link, ref int unsigned wants[$]);
     int unsigned at;
     bit          skip_now;
     bit          skip_next;
+    int unsigned asked     [$];
     at        = advanced[link];
     skip_now  = closes_at_once(at);
     skip_next = closes_at_once(at + 1);
-    want      = 0;
-    if (pos[link].need_exp && at < ev_queued && !skip_now && !(bus_valid && bus_event == at)) begin
-      want = at;
-      return 1'b1;
+    if (pos[link].need_exp && at < ev_queued && !skip_now) asked.push_back(at);
+    if (pos[link].need_next && at + 1 < ev_queued && !(skip_now && skip_next))
+      asked.push_back(at + 1);
+    if (skip_now && at + 2 < ev_queued) asked.push_back(at + 2);
+    foreach (asked[index]) begin
+      if (!(bus_valid && bus_event == asked[index]) && !(asked[index] inside {wants}))
+        wants.push_back(asked[index]);
     end
-    if (pos[link].need_next && at + 1 < ev_queued && !(skip_now && skip_next) &&
-        !(bus_valid && bus_event == at + 1)) begin
-      want = at + 1;
-      return 1'b1;
-    end
-    if (skip_now && at + 2 < ev_queued && !(bus_valid && bus_event == at + 2)) begin
-      want = at + 2;
-      return 1'b1;
-    end
-    return 1'b0;
   endfunction
 
   // QUEUE
@@ -100,16 +96,15 @@ module tb_link_exp #(
       bus_event    <= 0;
       accept_valid <= 0;
       accept_event <= 0;
-      busy_run     <= 0;
-      serve_from   <= 0;
+      asked_age.delete();
       for (int unsigned link = 0; link < NumLinks; link++) advanced[link] <= 0;
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
       int unsigned free_slot;
       bit          found;
-      int unsigned want;
-      bit          wanted;
-      int unsigned served;
+      int unsigned wants     [$];
+      int unsigned ages      [int unsigned];
+      int unsigned oldest;
       int unsigned lowest;
       lowest = ev_queued;
       for (int unsigned link = 0; link < NumLinks; link++) begin
@@ -139,20 +134,18 @@ module tb_link_exp #(
         closes_taken <= closes_taken + 1;
       end
 
-      wanted = 1'b0;
-      want   = 0;
-      served = 0;
-      for (int unsigned step = 0; step < NumLinks; step++) begin
-        int unsigned link;
-        int unsigned link_want;
-        link = (serve_from + step) % NumLinks;
-        if (!wanted && want_of(link, link_want)) begin
-          wanted = 1'b1;
-          want   = link_want;
-          served = link;
-        end
+      // ages of the events asked for now, and the oldest of them
+      wants.delete();
+      for (int unsigned link = 0; link < NumLinks; link++) add_wants(link, wants);
+      ages.delete();
+      oldest = 0;
+      foreach (wants[index]) begin
+        ages[wants[index]] = asked_age.exists(wants[index]) ? asked_age[wants[index]] + 1 : 0;
+        if (index == 0 || ages[wants[index]] > ages[wants[oldest]] ||
+            (ages[wants[index]] == ages[wants[oldest]] && wants[index] < wants[oldest]))
+          oldest = index;
       end
-      busy_run <= 0;
+
       accept_valid <= 1'b0;
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
@@ -161,23 +154,22 @@ module tb_link_exp #(
         accept_valid <= 1'b1;
         accept_event <= ev_queued;
       end
-      // A link that loaded the bus's event could not take the accepted one after
-      // it, which the controller's rotation sends next.
-      if (bus_busy_percent != 0 && busy_run < bus_busy_run &&
+      if (bus_busy_percent != 0 &&
+          (wants.size() == 0 || ages[wants[oldest]] + wants.size() <= bus_busy_run) &&
           !(bus_valid && accept_valid && accept_event == bus_event + 1) && rng(
               StreamExp
           ) % 100 < bus_busy_percent) begin
         // another link's event, or none
         bus_valid <= ev_queued > ev_advanced + 2 && rng(StreamExp) % 2 == 0;
         bus_event <= ev_advanced + 2;
-        busy_run  <= busy_run + 1;
-      end else if (wanted) begin
-        bus_valid  <= 1'b1;
-        bus_event  <= want;
-        serve_from <= (served + 1) % NumLinks;
+      end else if (wants.size() != 0) begin
+        bus_valid <= 1'b1;
+        bus_event <= wants[oldest];
+        ages.delete(wants[oldest]);
       end else begin
         bus_valid <= 1'b0;
       end
+      asked_age = ages;
     end
   end
 
