@@ -307,6 +307,15 @@ locally, and compares a header with both copies. Every path from the controller 
 link starts at a flop and ends in the link after a few gates, and the path from the
 queue through the old multiplexer to the parser is gone.
 
+The deadline-passed bit of a slot is set from the cycle after the one in which the
+age since the L1A reaches ``LINK_TIMEOUT``. The age is 0 in the cycle of the accept,
+so with ``LINK_TIMEOUT`` at 0 the bit is set with the accept itself, and a link
+sees the event past its deadline from the first cycle it sees the event. Checking
+only slots in acquisition, as before, set it one cycle later, and a header whose
+bunch word came in the cycle after the L1A opened a section that then closed with
+TIMEOUT. The control-path test ``link_timeout_zero`` checks every event a link sees
+under that setting.
+
 A link tells the controller its position and which copies it lacks. The controller
 asks for the expected event's copy only when that event does not close at once, for
 the next event's copy unless both close at once, and, while the expected event

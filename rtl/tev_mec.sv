@@ -214,8 +214,12 @@ module tev_mec #(
           status[s]    <= l0_status;
         end
 
+        // The age since the L1A is 0 in the cycle of the accept, so with a link
+        // timeout of 0 the links see the deadline from the first cycle they see
+        // the event, and its header is stray.
         if (l1_accept && decision_slot == slot_t'(s)) begin
           status[s][TSTAT_L1_WINDOW] <= l1_window;
+          link_late[s]               <= ctl.link_timeout == '0;
         end
 
         if (l2_decide[s]) begin

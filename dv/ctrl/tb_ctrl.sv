@@ -1332,6 +1332,16 @@ module tb_ctrl;
     drain_and_check("same-cycle returns", '{c(1, 800)});
   endtask
 
+  // Drains the block and clears the halt and the logs between rounds of traffic.
+  task automatic end_round();
+    drain(20000);
+    halt_clear = 1'b1;
+    idle(1);
+    halt_clear = 1'b0;
+    viol_log.delete();
+    cmd_log.delete();
+  endtask
+
   // RANDOM TRAFFIC
   // Fixed trigger latencies keep decisions in L0 order; the faults break it now and then.
   task automatic plan_random(input int events, input int first_evt);
@@ -1452,12 +1462,7 @@ module tb_ctrl;
       join
       if (plan.size() != 0) fail("plan not finished");
       ctl.link_en = '1;
-      drain(20000);
-      halt_clear = 1'b1;
-      idle(1);
-      halt_clear = 1'b0;
-      viol_log.delete();
-      cmd_log.delete();
+      end_round();
     end
   endtask
 
@@ -1692,17 +1697,52 @@ module tb_ctrl;
       plan_random(300, round * 400);
       run_plan(cycle + 200000);
       if (plan.size() != 0) fail("plan not finished");
-      drain(20000);
-      halt_clear = 1'b1;
-      idle(1);
-      halt_clear = 1'b0;
-      viol_log.delete();
-      cmd_log.delete();
+      end_round();
     end
     if (dead_closes < 200) fail($sformatf("dead link closed %0d overdue events", dead_closes));
     if (dead_in_row < 20) fail($sformatf("dead link closed %0d events back to back", dead_in_row));
     $display("dead link: %0d overdue closes, %0d of them back to back, copy wait at most %0d",
              dead_closes, dead_in_row, copy_wait_max);
+  endtask
+
+  // LINK TIMEOUT 0
+  // The first deadline cycle is the cycle in which the L1A is acted on, so every
+  // event is past its deadline from the first cycle in which a link sees it.
+  bit late_at_sight;  // check every event a link sees
+  int sightings;
+
+  always @(posedge clk) begin
+    if (rst_n && models_on && late_at_sight) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        if (view_valid(l)) begin
+          sightings++;
+          if (!link_exp[l].timed_out[view_slot(l)]) begin
+            fail($sformatf("link %0d sees slot %0d before its deadline", l, view_slot(l)));
+          end
+        end
+      end
+    end
+  end
+
+  task automatic test_link_timeout_zero();
+    ctl.link_timeout = 0;
+    reset_block();
+    fill();
+    sightings = 0;
+    late_at_sight = 1;
+    for (int n = 0; n < 40; n++) begin
+      longint due;
+      due = bunches + 1;
+      plan_at(due, make_msg(TRIG_L0, evt_cnt_t'(n)));
+      plan_at(due + longint'(ctl.l1_win_min) + longint'(n % 3), make_msg(TRIG_L1A, evt_cnt_t'(n)));
+      plan_at(due + longint'(ctl.l2_win_min) + 2, make_msg(TRIG_L2A, evt_cnt_t'(n)));
+      run_plan(cycle + 2000);
+      idle(pick(0, 20));
+    end
+    drain(4000);
+    late_at_sight = 0;
+    check_viols("link timeout 0", '{});
+    if (sightings < 40) fail($sformatf("links saw events in only %0d cycles", sightings));
   endtask
 
   // COPY BUS UNDER LOAD
@@ -1742,12 +1782,7 @@ module tb_ctrl;
       end
       run_plan(cycle + 200000);
       if (plan.size() != 0) fail("plan not finished");
-      drain(20000);
-      halt_clear = 1'b1;
-      idle(1);
-      halt_clear = 1'b0;
-      viol_log.delete();
-      cmd_log.delete();
+      end_round();
     end
     $display(
         "copy bus: wait at most %0d, %0d accepts while a link waited, %0d conflicts, %0d cycles",
@@ -1786,6 +1821,7 @@ module tb_ctrl;
       "random": test_random();
       "dead_link": test_dead_link();
       "copy_worst": test_copy_worst();
+      "link_timeout_zero": test_link_timeout_zero();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_test();

@@ -525,6 +525,7 @@ module tb_ctrl_model #(
       slot[l1a_slot].state = ACQUIRE;
       slot[l1a_slot].l1a_time = now;
       slot[l1a_slot].cycles = 0;
+      slot[l1a_slot].link_late = ctl.link_timeout == 0;
       slot[l1a_slot].status[TSTAT_L1_WINDOW] = l1_win;
       evq.push_back(l1a_slot);
     end
