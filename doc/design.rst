@@ -363,6 +363,8 @@ words leave the same time for the event after it. By induction over the events, 
 link whose front end sends one section for each L1-accepted event, in order, never
 gives a header up for a missing copy.
 
+Three points remain:
+
 * A header ahead by one reads the copy of the event after the expected one. When it
   follows at once the close that made that event the next one, it is checked in
   c + 3 and its wait can end in c + 6 or c + 8, before the copy is there. The
@@ -377,17 +379,18 @@ gives a header up for a missing copy.
 
 The link test ``copy_late`` sends the shortest sections back to back while the bus
 model gives a cycle to other links with a chance of 90 % whenever every asked-for
-event can still go out within eight cycles, first with a full queue and then with every
-event accepted just before its HEADER, and no header may be given up. The first
-bus model served a link's asked-for events one after another with up to seven busy
-cycles before each, so the next event's copy could wait behind the expected one's
-for fifteen cycles, which the rotation never does. The test lost two sections
-against that model, so the bound must hold for each index, not for each link. ``advance_twice`` covers two closes in a row followed at once by a header that
-needs the new copy, and ``advance_twice_busy`` the same under a bus that serves
-other links in up to two cycles in a row. The control-path test ``copy_worst`` runs
-all twelve modelled links through short sections of five to eight cycles, spread
-over the queue with the fast ones waiting at the tail, while the trigger sends an
-L0, L1A and L2A for every event as fast as the slots allow. A top-level assertion
+event can still go out within eight cycles, first with a full queue and then with
+every event accepted just before its HEADER, and no header may be given up. The
+first bus model served a link's asked-for events one after another with up to seven
+busy cycles before each, so the next event's copy could wait behind the expected
+one's for fifteen cycles, which the rotation never does. The test lost two sections
+against that model, so the bound must hold for each index, not for each link.
+``advance_twice`` covers two closes in a row followed at once by a header that needs
+the new copy, and ``advance_twice_busy`` the same under a bus that sends every
+asked-for event within three cycles. The control-path test ``copy_worst`` runs all
+twelve modelled links through short sections of five to eight cycles, spread over
+the queue with the fast ones waiting at the tail, while the trigger sends an L0, L1A
+and L2A for every event as fast as the slots allow. A top-level assertion
 (``tev_top``) checks that every loaded copy equals the event the queue holds at its
 position.
 

@@ -209,9 +209,10 @@ holds at most four words, so a section is never lost this way.
 A link compares headers with its own copies of its expected event and of the event
 after it, which the event controller sends to all links. The check also waits, under
 the rules above, while a copy that it compares with is still missing. Cycles below
-are counted from the cycle in which the link closes an event (the cycle after its
-second END word) and from the cycle in which an L1A is acted on. Every word that
-arrives at the link in or after these cycles is checked with the copy:
+are counted from the cycle in which the link closes an event (for a section that
+ends on its END pair, the cycle after the second END word) and from the cycle in
+which an L1A is acted on. Every word that arrives at the link in or after the cycle
+given here is checked with the copy:
 
 * from the ninth cycle after a close, the copy of the event that the close made the
   event after the expected one;
