@@ -14,8 +14,8 @@ A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
 seconds (default 600). Tests get +TEST_NAME=<name> and a fixed random initial
 state. A failing test named in dv/known_issues.list ("<name> <reason>") is
 reported as XFAIL; a listed test that passes is XPASS and fails the run.
-The testbenches compile their C++ at -O1, except those named in OPTIMIZED_TOPS
-(default tb_top), which keep -Os. VERILATOR_EXTRA_FLAGS is added to every
+The testbenches compile their C++ without optimization, except those named in
+OPTIMIZED_TOPS (default tb_top), which keep -Os. VERILATOR_EXTRA_FLAGS is added to every
 Verilator build after these options. With COVERAGE_DIR set,
 each test writes its coverage data to COVERAGE_DIR/<name>.dat.
 Tests start longest first: the tests in LONG_TESTS, then tests with no time
@@ -123,12 +123,12 @@ for entry in "${tests[@]}"; do
 done
 
 # BUILDS
-# The unit tests run for seconds, so their testbenches compile at -O1, which
-# builds about a fifth faster than Verilator's -Os. The testbenches in
-# OPTIMIZED_TOPS keep -Os for their long tests.
+# The unit tests run for milliseconds to seconds, so their testbenches compile at
+# -O0. That takes about 40 % less CPU time than -O1 and makes the tests about four
+# times slower. The testbenches in OPTIMIZED_TOPS keep -Os for their long tests.
 build_one() {
   local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0 opt=()
-  [[ " $OPTIMIZED_TOPS " == *" $top "* ]] || opt=(-MAKEFLAGS OPT_FAST=-O1)
+  [[ " $OPTIMIZED_TOPS " == *" $top "* ]] || opt=(-MAKEFLAGS OPT_FAST=-O0)
   rm -f "$SIM/$top.built"
   timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -O2 \
     --x-assign unique --x-initial unique --build-jobs "$build_jobs" "${opt[@]}" ${VERILATOR_EXTRA_FLAGS:-} \
