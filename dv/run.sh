@@ -126,12 +126,18 @@ done
 # The unit tests run for milliseconds to seconds, so their testbenches compile at
 # -O0. That takes about 40 % less CPU time than -O1 and makes the tests about four
 # times slower. The testbenches in OPTIMIZED_TOPS keep -Os for their long tests.
+# Verilator unrolls a loop of up to 30,000 statements by default, which copies the
+# inlined tasks of the testbench loops many times over. The limit is set at 8,000,
+# the lowest tried at which every loop of the RTL is still unrolled as before, so
+# the generated code of the design does not change and the top-level testbench
+# has a quarter less C++ to compile.
 build_one() {
   local filelist=$1 top=$2 build_jobs=$3 log=$LOGS/build_$2.log rc=0 opt=()
   [[ " $OPTIMIZED_TOPS " == *" $top "* ]] || opt=(-MAKEFLAGS OPT_FAST=-O0)
   rm -f "$SIM/$top.built"
   timeout -k 10 "$BUILD_TIMEOUT" verilator --binary --timing --assert -Wno-fatal -O2 \
-    --x-assign unique --x-initial unique --build-jobs "$build_jobs" "${opt[@]}" ${VERILATOR_EXTRA_FLAGS:-} \
+    --x-assign unique --x-initial unique --unroll-stmts 8000 --build-jobs "$build_jobs" \
+    "${opt[@]}" ${VERILATOR_EXTRA_FLAGS:-} \
     --top-module "$top" -f "$filelist" --Mdir "$SIM/$top" >"$log" 2>&1 </dev/null || rc=$?
   case $rc in
     0) touch "$SIM/$top.built" ;;
