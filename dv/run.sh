@@ -123,9 +123,10 @@ for entry in "${tests[@]}"; do
 done
 
 # BUILDS
-# The unit tests run for milliseconds to seconds, so their testbenches compile at
-# -O0. That takes about 40 % less CPU time than -O1 and makes the tests about four
-# times slower. The testbenches in OPTIMIZED_TOPS keep -Os for their long tests.
+# Most unit tests run for milliseconds and the longest for about a minute, so their
+# testbenches compile at -O0. Against -O1 that takes 40 to 60 % less CPU time and
+# makes the tests four to six times slower, which costs less in all. The
+# testbenches in OPTIMIZED_TOPS keep -Os for their long tests.
 # Verilator unrolls a loop of up to 30,000 statements by default, which copies the
 # inlined tasks of the testbench loops many times over. The limit is set at 8,000,
 # the lowest tried at which every loop of the RTL is still unrolled as before, so

@@ -62,19 +62,40 @@ needs when they are missing (ccache among them), and runs `make lint`,
 prints the wall and CPU time of each target. It needs Verilator 5.052, slang,
 Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM kit in
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
-120 minutes on a two-core machine. The figures below come from `.ci/run` on a fresh
-clone of this revision before its last fixes (the halt-clear probe, the overdue
-rounds, the coverage waivers, the list of known issues and an unused package type
-removed), with an empty HOME, on the 8-core build
-machine while other builds loaded it for part of the run:
+120 minutes on a two-core machine.
 
-| target | wall time | CPU time |
-| --- | --- | --- |
-| `make lint` | 22 s | 0.3 core-minutes |
-| `make coverage` | 38 minutes | 67.5 core-minutes (232 tests) |
-| `make elab` | 12 s | 0.2 core-minutes |
-| `make formal` | 4 minutes | 4.4 core-minutes |
-| `make mutants-ci` | 19 minutes | 48.3 core-minutes (35 rows) |
+We measured the targets of this revision one at a time in a fresh clone with an
+empty HOME, with `/usr/bin/time` around each `make` target and three jobs
+(`OMP_NUM_THREADS=3`, which sets what `nproc` reports). The 8-core build machine
+was shared with other builds and layout runs, with a load average of 20 to 28, so
+the wall times are long and only the CPU times compare. `make formal` was timed
+task by task with the same `sby` commands. `make mutants-ci` was not run on this
+revision, and its row is the `.ci/run` of the revision before the close-line fixes
+on the same machine under a lighter load.
+
+| target | wall time | CPU time | revision |
+| --- | --- | --- | --- |
+| `make lint` | 80 s | 0.3 core-minutes | this one |
+| `make coverage` | 52 minutes | 57.9 core-minutes (236 tests) | this one |
+| `make elab` | 75 s | 0.2 core-minutes | this one |
+| `make formal` | 24 minutes | 5.5 core-minutes | this one |
+| `make mutants-ci` | 19 minutes | 48.3 core-minutes (35 rows) | before the close-line fixes |
+
+The unit testbenches compile their C++ at `-O0`, since most of their tests run for
+milliseconds, and Verilator unrolls no loop past 8,000 statements. That keeps the
+constant loops of the testbenches, whose bodies hold inlined tasks, from being
+copied, while every loop of the RTL is unrolled as before. Built one at a time, the
+coverage builds of the 19 unit testbenches took 9.5 core-minutes, against 18.3
+core-minutes at `-O1` with the default unrolling, three at a time, in a coverage run
+of the revision before (`tb_ctrl` fell from 3.9 to 1.0 core-minutes). The C++ of the
+`tb_top` coverage build shrank from 112 MB to 85 MB. That build took 25.3
+core-minutes before the change on the same machine, and it was not timed on its
+own after it.
+
+With the mutant figure of the earlier revision the sum is 112 core-minutes, so CI
+is over its limit until `make mutants-ci` is measured again on this revision and
+found below 36 core-minutes. The mutant builds use the same unrolling limit, but no
+figure has been taken for them.
 
 CI runs every fourth row of the mutant table and `make mutants` runs all of them.
 The CI share takes the eqy proofs of its rows marked `equivalent (proved)` as given,
