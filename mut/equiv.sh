@@ -37,16 +37,16 @@ if [[ -n $id && -f $config ]]; then
 fi
 
 # EQUIV PASSES
+# The simulation form is read, as in the eqy configurations, because the synthesis
+# form places PDK cells that are not read here.
 read_design() {
   local dir=$1 name=$2
-  echo "read_verilog -lib -D FUNCTIONAL $sram/RM_IHPSG13_[12]P_[0-9]*_bm_bist.v"
-  echo "read_slang -D SYNTHESIS --ignore-assertions --ignore-timing $(rtl_files "$dir") --top $unit"
+  echo "read_slang --no-synthesis-define --ignore-assertions --ignore-timing $(rtl_files "$dir") --top $unit"
   echo "hierarchy -top $unit; proc; memory; flatten; async2sync; opt_clean"
   echo "rename $unit $name"
   echo "design -stash $name"
 }
 
-sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 {
   read_design "$gold" gold
   read_design "$gate" gate
