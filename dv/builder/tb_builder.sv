@@ -1220,6 +1220,51 @@ module tb_builder
     end
   endtask
 
+  // The DAQ holds the stream in the header words of a started readout. A discard
+  // behind it is still taken within 48 cycles of its completion, because the readout
+  // before it was taken earlier.
+  task automatic run_discard_hold();
+    int lens[NumLinks];
+    int readout_id;
+    int discard_id;
+    int words_before_hold;
+    longint complete_cycle;
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      for (int link = 0; link < link_count; link++) lens[link] = 100 + urand(300);
+      readout_id = create_event(OpReadout, '1, lens, 1'b0);
+      if (readout_id < 0) begin
+        error("readout not created");
+        return;
+      end
+      words_before_hold = 1 + urand(4);
+      do @(negedge clk); while (sink_words.size() < words_before_hold);
+      sink_hold = 1'b1;
+      wait_cycles(8 + urand(20));
+
+      for (int link = 0; link < link_count; link++) lens[link] = urand(300);
+      discard_id = create_event(OpDiscard, link_mask_t'($urandom()) | 12'h001, lens, 1'b0);
+      complete_cycle = cycle;
+      if (discard_id < 0) begin
+        error("discard not created");
+        return;
+      end
+      wait_cycles(60);
+      if (ev_state[discard_id] == EvCreated) begin
+        error($sformatf("discard %0d not taken 60 cycles after its completion", discard_id));
+      end else if (ev_take_cycle[discard_id] > complete_cycle + 48) begin
+        error($sformatf(
+              "discard %0d taken %0d cycles after its completion",
+              discard_id,
+              ev_take_cycle[discard_id] - complete_cycle
+              ));
+      end
+      if (ev_state[readout_id] == EvDone) error("readout done while the DAQ held it");
+      sink_hold = 1'b0;
+      wait_done();
+    end
+  endtask
+
   task automatic run_corrupt();
     gen_len_min     = 1;
     gen_len_max     = 400;
@@ -1644,6 +1689,7 @@ module tb_builder
       "utilization": run_utilization();
       "backpressure": run_backpressure();
       "discard_behind": run_discard_behind();
+      "discard_hold": run_discard_hold();
       "corrupt": run_corrupt();
       "reset_stream": run_reset_stream();
       "reset_discard": run_reset_discard();
