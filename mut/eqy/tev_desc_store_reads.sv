@@ -20,8 +20,8 @@ module tev_desc_store_reads
     output logic                        rd_ready,
     output logic                        rd_rsp_valid,
     output trig_rec_t                   record,
-    output logic                        descs_valid,
-    output sec_desc_t    [         2:0] descs
+    output logic                        recs_valid,
+    output sec_rec_t     [         2:0] recs
 );
 
   // READ REQUEST
@@ -58,7 +58,7 @@ module tev_desc_store_reads
 
   // READ DATA
   // tev_builder reads the record from the rows in every cycle, and tev_bld_fetch
-  // loads section descriptors only from the response to a read of groups 1 to 4.
+  // takes section records only from the response to a read of groups 1 to 4.
   logic [ReadLatency-1:0] section_read;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,12 +71,12 @@ module tev_desc_store_reads
     end
   end
 
-  assign record      = unpack_trig_rec(rsp.rows);
-  assign descs_valid = rd_rsp_valid && section_read[ReadLatency-1];
+  assign record     = unpack_trig_rec(rsp.rows);
+  assign recs_valid = rd_rsp_valid && section_read[ReadLatency-1];
 
   always_comb begin
     for (int unsigned row = 0; row < 3; row++) begin
-      descs[row] = descs_valid ? unpack_sec_desc(rsp.rows[row]) : '0;
+      recs[row] = recs_valid ? sec_rec_t'(rsp.rows[row][$bits(sec_rec_t)-1:0]) : '0;
     end
   end
 
