@@ -17,7 +17,7 @@ read_slang --ignore-assertions --ignore-timing --no-synthesis-define @GATE_RTL@ 
 [script]
 prep -flatten -top tev_bld_pack_first_reset
 cd tev_bld_pack_first_reset
-rename $procmux$70_Y u_pack.crc_next
+rename $procmux$125_Y u_pack.crc_next
 cd ..
 select -set keep i:* o:* t:*dff* %co:+[Q] w:* %i w:u_pack.crc_next %u w:reset_seen %d
 rename -hide w:* @keep %d
@@ -33,6 +33,16 @@ gate-nomatch u_pack.upper_q
 [strategy crc]
 use sby
 pin tev_bld_pack_first_reset.u_pack.crc_next
+noapply *
+xprop off
+engine abc pdr
+
+# The line_pop partition fails with X modelling, on an X in the mutated copy where
+# the original is known, and it is proved without. The partitions of the unreset
+# CRC flops fail without X modelling, so the others keep it.
+[strategy line_pop]
+use sby
+pin tev_bld_pack_first_reset.line_pop
 noapply *
 xprop off
 engine abc pdr

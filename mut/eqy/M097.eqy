@@ -7,11 +7,11 @@ read_slang --ignore-assertions --ignore-timing --no-synthesis-define @GOLD_RTL@ 
 read_slang --ignore-assertions --ignore-timing --no-synthesis-define @GATE_RTL@ @GATE@/mut/eqy/tev_link_parse_mec.sv --top tev_link_parse_mec
 
 # Every register is matched by name and cut, except storing and the flops that
-# decide whether it is read: the parser state, the check and found flags, the two flops of the
-# MEC rules and the first-cycle reset flop. These stay inside every partition they
-# feed, where the proof from reset shows that storing is read only where both
-# designs hold the same value. A proof of all outputs in one partition ran past
-# fifteen minutes.
+# decide whether it is read: the parser state, the check and found flags, the two
+# flops of the MEC rules and the first-cycle reset flop. These stay inside every
+# partition they feed, where the proof from reset shows that storing is read only
+# where both designs hold the same value. A proof of all outputs in one partition
+# ran past fifteen minutes.
 [script]
 prep -flatten -top tev_link_parse_mec
 select -set keep i:* o:* t:*dff* %co:+[Q] w:* %i
