@@ -591,17 +591,20 @@ the optimizer for the short unit tests.
 A survivor gets a new test, or is listed as equivalent with its reason in the last
 column. A row whose reason starts with ``equivalent:`` passes only if
 ``mut/equiv.sh`` completes a Yosys equivalence proof (``equiv_simple`` and
-``equiv_induct``) of the mutated unit against the original. That proof matches
-registers by name, so it cannot show a changed reset value that is overwritten
-before it is read.
+``equiv_induct``) of the mutated unit against the original, read in its simulation
+form. That proof matches registers by name, so it cannot show a changed reset value
+that is overwritten before it is read.
 
 A row marked ``equivalent (proved):`` has its own eqy configuration
 ``mut/eqy/<id>.eqy``, and ``mut/equiv.sh`` passes it only on an eqy PASS. The
 configuration reads the original and the mutated copy of ``rtl/tev.f`` with a small
-wrapper from ``mut/eqy/``, matches the ports only and merges all outputs into one
-partition. No internal net is then a cut point, and the registers of both designs
-stay inside one sequential proof (ABC ``pdr`` through SymbiYosys, after ``scorr``
-for the larger units).
+wrapper from ``mut/eqy/``. The configurations of M063 and M123 match the ports only
+and merge all outputs into one partition. No internal net is then a cut point, and
+the registers of both designs stay inside one sequential proof (ABC ``pdr`` through
+SymbiYosys, after ``scorr`` for the larger unit). The configurations of M077, M097
+and M162 match every register by name except the few that decide whether the
+mutated value is read, so each output and each other register is its own partition
+with those few registers inside.
 Where the table names no start values, the flops of the original start unknown
 and eqy checks an output bit only where the original's value is known, so every
 trace is compared from its first reset on. We
@@ -623,36 +626,51 @@ with any other reason.
      - none
      - 4 s
    * - M097
-     - ``tev_link_parse_mec``: the parser behind the expected-event rules
+     - ``tev_link_parse_mec``: the parser behind the expected-event rules, with
+       ``adv`` and the state snapshot leaving through an XOR with a free input
      - reset in the first cycle, and three rules of the MEC, which shares
        ``core_rst_n``: the expected event stays valid until ``adv``, the entry
        behind it is valid after ``adv``, and its reject flag does not fall before
        ``adv``. The wrapper maps inputs that break a rule onto inputs that keep it.
-     - 232 s
+     - 312 s
    * - M123
      - ``tev_desc_store_reads``: the descriptor store, with its read data taken
        apart as ``tev_builder`` takes it (the record from every read, section
-       descriptors only from reads of groups 1 to 4)
+       records only from reads of groups 1 to 4)
      - reads of groups 0 to 4 only, and every flop and RAM bit at zero at the
        start in both designs. With unknown start values the three RAM models give
        the proof 37,810 flops, and ABC ``scorr`` alone ran past twenty minutes.
-     - 286 s
+     - 180 s
    * - M077
      - ``tev_bld_pack_first_reset``: the packer, with the state snapshot leaving
        through an XOR with a free input
      - reset in the first cycle
-     - 170 s
+     - 348 s
+   * - M159
+     - ``tev_pkg_claim``: ``claim_of_cap`` alone
+     - none
+     - 1 s
+   * - M162
+     - ``tev_regs_apb``: the register block behind an APB4 master
+     - reset in the first cycle, and every access phase follows a setup phase and
+       lasts until PREADY. The master is not reset with the block, so a setup phase
+       may fall in reset.
+     - 906 s
 
-Each proof was checked against copies with a visible fault at the same place, and
-eqy fails every one: a priority mask reset to ``'b0110``, ``storing`` cleared when a
-section opens, and a trigger record or a section descriptor with its bit 0 changed
-when packed. Without the second MEC rule the M097 proof fails too. A waiting check
-then confirms the event behind a skipped one while the expected event reads as not
-valid, and the reject flag may fall in the next cycle. The M123 proof fails when
-section descriptors are also taken from reads of group 0, where the ones above the
-record show. The M077 proof fails on copies in which the section entry
-no longer loads ``upper_q``, in the partitions of ``line_pop``, ``out_word_q`` and
-the next CRC value.
+In the revision before the close line, each proof was checked against copies with
+a visible fault at the same place, and eqy failed every one: a priority mask reset
+to ``'b0110``, ``storing`` cleared when a section opens, and a trigger record or a
+section descriptor with its bit 0 changed when packed. Without the second MEC rule
+the M097 proof failed too. A waiting check then confirmed the event behind a skipped
+one while the expected event read as not valid, and the reject flag could fall in
+the next cycle. The M123 proof failed when section descriptors were also taken from
+reads of group 0, where the ones above the record show. The M077 proof failed on
+copies in which the section entry no longer loads ``upper_q``, in the partitions of
+``line_pop``, ``out_word_q`` and the next CRC value. The wrappers of M077, M097 and
+M123 were brought to the present interfaces in this revision, and these checks were
+not run again on them. The M159 proof fails on a copy that casts the cap to one bit
+less, and the Yosys equivalence check of M016 fails on the ``tev_trig_rx`` mutant
+M146.
 
 The M077 proof matches more than the ports. The section CRC of ``tev_bld_pack``
 takes the payload word, which depends on ``upper_q`` also outside a section, so a
@@ -664,15 +682,30 @@ also the next value of ``crc_q``, so that each is a cut point with its own
 partition. ``state_q`` and ``upper_q`` stay inside every partition they feed, and
 each of those partitions proves from reset that the two ``upper_q`` agree in the
 section state. Only the partition of the next CRC value still holds both CRC
-updates, with ten flops, and it takes most of the time (155 s of 225 s in a run of
-eqy alone). Its flops (the packer state, ``upper_q`` and the first-cycle reset flop)
-are known from the first cycle on, so it runs without X modelling. With ``crc_q``
-cut but its feedback kept inside the partition, ``pdr`` had not converged after two
+updates, with ten flops, and it takes most of the time. That partition and the
+partition of ``line_pop`` run without X modelling, where their flops start free and
+are reset in the first cycle. With X modelling, the ``line_pop`` partition of the
+present packer failed on an X in the mutated copy where the original was known,
+and the partitions of the unreset CRC flops fail without it. With ``crc_q`` cut but
+its feedback kept inside the partition, ``pdr`` had not converged after two
 minutes. The next-value net has a Yosys internal name, which the configuration
 renames, so a Yosys that numbers its nets otherwise stops the proof with an error.
 The state snapshot port leaves the wrapper through an XOR with a free input, because
 a port that carries ``state_q`` unchanged gives the register the port's name and
 cuts it.
+
+The M097 proof of all outputs in one partition ran past fifteen minutes on the
+present parser, so its configuration now cuts every register but ``storing``, the
+parser state, the ``check`` and ``found`` flags, the two flops of the MEC rules and
+the first-cycle reset flop. With ``found`` cut, a free ``found`` opened a section
+without a valid expected event and the proof failed. ``adv`` leaves the wrapper
+through an XOR as well, because the MEC rules read it back and its port would
+otherwise cut it.
+
+The M162 proof keeps the refusal flag ``error_q``, the ``ready``, ``forward``,
+``write_q`` and ``respond`` flops of the APB decode, and the master's setup flag
+inside the proof. It shows that no register read is answered before the first
+decode loads the flag.
 
 ``make mutants`` runs every row and ``make mutants-ci`` every fourth row of the
 table, which is the share that CI runs. The CI share runs the tests of its rows
@@ -680,9 +713,19 @@ marked ``equivalent (proved):`` but takes their eqy proofs as given
 (``mut/run.sh -p``), because each proof takes minutes. ``make mutants`` runs every
 proof again.
 
-The full draw on the frozen RTL kept 30 earlier rows (M013, M019 and M020 left with
-their lines) and added 110, 140 rows in all, 82 of them on control lines. The rows
-per unit are:
+The first full draw, on the RTL before the close line, kept 30 earlier rows and
+added 110, 140 rows in all. The close line, the copy bus, the counter RAM and the
+register stages moved or removed many of their lines, so the set was drawn again
+over the present RTL with ``mut/draw.sh -a 100 -s tev2``. The draw gave 71 rows
+their new line numbers and removed the 11 rows whose line is gone (M006, M026,
+M064, M066, M083, M084, M125, M128, M132, M133 and M145). It then drew M149 to M163
+in the units below their share (``tev_bld_fetch``, ``tev_counters``,
+``tev_desc_store``, ``tev_link_store``, ``tev_mec``, ``tev_pkg`` and ``tev_regs``).
+The table was committed before any of these rows ran. Two rows of ``tev_link_rx``
+(M103 and M104) then did not build, because the nearest line with their text now
+connects an output of ``tev_link_parse``. They left the table, and the same draw run
+again added M164 and M165 for that unit. The table holds 144 rows, 84 of them on
+control lines, and every unit has at least three. The rows per unit are:
 
 .. list-table::
    :header-rows: 1
@@ -691,70 +734,81 @@ per unit are:
      - units
    * - 14
      - ``tev_link_parse``
-   * - 12
+   * - 13
      - ``tev_regs``
-   * - 8
-     - ``tev_trig_rx``
+   * - 9
+     - ``tev_bld_fetch``
    * - 7
-     - ``tev_bld_fetch``, ``tev_bld_pack``
+     - ``tev_mec``, ``tev_trig_rx``
    * - 6
-     - ``tev_mec``
+     - ``tev_bld_pack``, ``tev_fifo``, ``tev_link_store``
    * - 5
-     - ``tev_link_store``, ``tev_pattern_lane``, ``tev_trig_log``
+     - ``tev_pattern_lane``, ``tev_trig_log``
    * - 4
-     - ``tev_bld_lines``, ``tev_page_alloc``
+     - ``tev_bld_lines``, ``tev_counters``, ``tev_page_alloc``
    * - 3
-     - every other unit of ``rtl/`` and ``rtl/common/`` (21 units)
+     - every other unit of ``rtl/`` and ``rtl/common/`` (18 units)
 
-All 140 rows were run on the frozen RTL, the first 112 in one run and the rest, with
-the rows whose tests changed, in later runs of ``mut/run.sh ID...``. Rows not killed
-by the unit's tests at first:
+We ran 102 rows of the present table with ``mut/run.sh -j 3``: the re-numbered rows
+but M077 (see below), the 17 rows drawn in this revision (M149 to M165), the 15 rows
+of the CI share on unmoved lines, and M138 and M140. The first run over all of them
+was stopped after 33 rows, because every mutant that passes its unit tests waits
+for the one
+``tb_top`` slot, and a ``tb_top`` build of a mutant took over ten minutes on the
+shared machine. The other rows then ran first against the tests of their rows
+without the top-level ones (``mut/run.sh -f`` on a copy of the table). Such a run
+gives the same verdict for every row that a unit test kills, because the top-level
+tests come last in every row. The two rows that had passed their unit tests in the
+first run (M076 and M078) and the three rows of ``tev_top`` then ran with their full
+test lists. The
+killing tests of the first run were run again on the unchanged RTL with
+``dv/run.sh``, and those of the other runs by ``mut/run.sh`` itself.
 
 .. list-table::
    :header-rows: 1
 
-   * - row
-     - fault
-     - status
-   * - M011
-     - ``tev_link_store``: reset value of ``assembly_first``
-     - waived, reason in the table
-   * - M119
-     - ``tev_pattern_inj``: window answer all ones after a write or an error
-     - waived: PRDATA has no meaning in those transfers
-   * - M063
-     - ``tev_rr_arb``: reset value of ``priority_mask``
-     - equivalent, proved by eqy (``mut/eqy/M063.eqy``)
-   * - M097
-     - ``tev_link_parse``: ``storing`` kept set in the branch of a rejected event
-     - equivalent, proved by eqy (``mut/eqy/M097.eqy``)
-   * - M123
-     - ``tev_pkg``: ones in the trigger rows above the record
-     - equivalent, proved by eqy (``mut/eqy/M123.eqy``)
-   * - M077
-     - ``tev_bld_pack``: reset value of ``upper_q``
-     - equivalent, proved by eqy (``mut/eqy/M077.eqy``)
-   * - M078
-     - ``tev_builder``: the acknowledge flops lose their asynchronous reset
-     - killed by ``builder_rst_ack``, which drops ``rst_n`` while an acknowledge is
-       on its way
-   * - M093, M095, M098
-     - ``tev_link_parse``: truncation at the cap, header capture and the stray
-       verdict in the branch where a header check is still pending
-     - killed by ``link_rx_wait_hold``, which sends headers while three to six
-       events outside the mask are still being closed
-   * - M122
-     - ``tev_pattern_lane``: reset value of ``played``
-     - killed by ``inject_first_cycle``, with an expected event on slot 0 in the
-       first cycle after reset
-   * - M133
-     - ``tev_regs``: ``LINK_CAP`` of one refused
-     - killed by ``regs_locked``, which was added to the row's tests
+   * - verdict
+     - rows
+   * - killed
+     - 88 (M164 by the cycle watchdog of ``tb_link_rx``, the others by a failed
+       check or assertion)
+   * - equivalent, proved by ``mut/run.sh``
+     - M063, M097, M123
+   * - equivalent, proved by ``mut/equiv.sh`` alone
+     - M016 (Yosys equivalence of ``tev_trig_rx``), M077, M159 and M162 (eqy)
+   * - killed by a new test, outside ``mut/run.sh``
+     - M023, by ``builder_discard_hold`` on a mutated copy with ``dv/run.sh``
+   * - waived
+     - M078, M119
+   * - survived
+     - M098: it passed its unit tests, and its top-level tests were not run
+   * - error
+     - M059, M069, M072 and M075: a unit test hung and ran into the 300 s
+       wall-clock limit before the cycle watchdog of two million cycles, which is
+       not a kill. A second attempt with a 1200 s limit was stopped after six
+       minutes to free the machine.
+   * - removed
+     - M103 and M104, which no longer build, replaced by M164 and M165
 
-Of the kills, ``top_snapshot`` took M076 (an inverted packer state on the snapshot
-port) after every builder test had passed, and a check added to ``tb_ctrl`` that
-the counter pulses stay low during a core reset took the reset value of
-``tev_mec``'s ``events`` flops, which a run clear would otherwise have counted.
+M016 changes ``leave_l1``, which feeds only an assertion. M023 removes the count of
+the cycles in which the DAQ holds the stream, so a discard behind a readout that is
+held in its header words waits for the DAQ. ``builder_discard_hold`` checks the
+specification's bound of 48 cycles for that discard and was added to the row. M159
+casts the cap to its own width. M162 changes the reset value of ``error_q``, which
+no register read sees before the first decode loads it. M078 takes the
+asynchronous reset from the next-pointer lock flops of ``tev_builder``, which are
+rewritten in every cycle. It is waived with its reason in the table, because no test
+or proof shows the difference. M098 turns the stray verdict
+of a header that was found ahead of a skipped event into no verdict. It needs a
+test of that case in ``tb_link_rx``, which was not written.
+
+M077 passed its builder tests in the first run, which was stopped before its
+top-level tests. Its eqy proof passed when run with ``mut/equiv.sh`` alone.
+
+Not run on this revision are 41 rows on unmoved lines and the top-level tests of
+M077 and M098. Four of those rows (M105, M109, M126 and M141) are in the CI share of
+the present table, and M059 and M069 of the CI share end in the wall-clock
+time-out, so ``make mutants-ci`` is not shown to pass.
 
 Gate-level simulation
 ---------------------
