@@ -753,15 +753,14 @@ We ran 102 rows of the present table with ``mut/run.sh -j 3``: the re-numbered r
 but M077 (see below), the 17 rows drawn in this revision (M149 to M165), the 15 rows
 of the CI share on unmoved lines, and M138 and M140. The first run over all of them
 was stopped after 33 rows, because every mutant that passes its unit tests waits
-for the one
-``tb_top`` slot, and a ``tb_top`` build of a mutant took over ten minutes on the
-shared machine. The other rows then ran first against the tests of their rows
+for the one ``tb_top`` slot, and a ``tb_top`` build of a mutant took over ten
+minutes on the shared machine. The other rows then ran first against the tests of their rows
 without the top-level ones (``mut/run.sh -f`` on a copy of the table). Such a run
 gives the same verdict for every row that a unit test kills, because the top-level
 tests come last in every row. The two rows that had passed their unit tests in the
 first run (M076 and M078) and the three rows of ``tev_top`` then ran with their full
-test lists. The
-killing tests of the first run were run again on the unchanged RTL with
+test lists, and M016 and M023 ran again once their row had its note or its new
+test. The killing tests of the first run were run again on the unchanged RTL with
 ``dv/run.sh``, and those of the other runs by ``mut/run.sh`` itself.
 
 .. list-table::
@@ -770,14 +769,12 @@ killing tests of the first run were run again on the unchanged RTL with
    * - verdict
      - rows
    * - killed
-     - 88 (M164 by the cycle watchdog of ``tb_link_rx``, the others by a failed
-       check or assertion)
+     - 89 (M164 by the cycle watchdog of ``tb_link_rx``, M023 by the new test
+       ``builder_discard_hold``, the others by a failed check or assertion)
    * - equivalent, proved by ``mut/run.sh``
-     - M063, M097, M123
+     - M016 (Yosys equivalence of ``tev_trig_rx``), M063, M097 and M123 (eqy)
    * - equivalent, proved by ``mut/equiv.sh`` alone
-     - M016 (Yosys equivalence of ``tev_trig_rx``), M077, M159 and M162 (eqy)
-   * - killed by a new test, outside ``mut/run.sh``
-     - M023, by ``builder_discard_hold`` on a mutated copy with ``dv/run.sh``
+     - M077, M159 and M162 (eqy)
    * - waived
      - M078, M119
    * - survived
