@@ -2,8 +2,9 @@
 module tb_builder
   import tev_pkg::*;
 #(
-    parameter int unsigned OutFifoDepth  = TevCfgDefault.OutFifoDepth,
-    parameter int unsigned ReadDataDepth = TevCfgDefault.ReadDataDepth
+    parameter int unsigned OutFifoDepth = TevCfgDefault.OutFifoDepth,
+    parameter int unsigned ReadDataDepth = TevCfgDefault.ReadDataDepth,
+    parameter int unsigned WatchdogCycles = 1_000_000  // 2.5 times the longest test
 );
 
   import tb_bld_ref_pkg::*;
@@ -87,7 +88,7 @@ module tb_builder
 
   tev_tb_clock u_clock (.clk(clk));
 
-  tev_tb_watchdog u_watchdog (.clk(clk));
+  tev_tb_watchdog #(.Cycles(WatchdogCycles)) u_watchdog (.clk(clk));
 
 
 

@@ -2,8 +2,9 @@
 module tb_builder_min;
 
   tb_builder #(
-      .OutFifoDepth (1),
-      .ReadDataDepth(tev_pkg::TevCfgDefault.ReadBurst)
+      .OutFifoDepth  (1),
+      .ReadDataDepth (tev_pkg::TevCfgDefault.ReadBurst),
+      .WatchdogCycles(2_000_000)
   ) u_bench ();
 
 endmodule

@@ -147,7 +147,7 @@ module tb_recovery;
 
   tev_tb_apb u_apb (.clk(clk));
 
-  tev_tb_watchdog u_watchdog (.clk(clk));
+  tev_tb_watchdog #(.Cycles(100_000)) u_watchdog (.clk(clk));
 
   longint unsigned cycle;
 
