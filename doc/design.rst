@@ -88,7 +88,8 @@ script), as printed by ``syn/area.sh``. The "before" column is the synthesis of 
 previous pass, with the eight-deep queue of closes with data in every link. The
 "result" column includes the register stages that the whole-block placement asked
 for: the read capture beside each bank, the link clock-gate enables from flops, the
-APB response from flops and the registered pending counts.
+APB response from flops and the registered pending counts, and the accept bus of
+the expected events (see Expected events).
 
 .. list-table::
    :header-rows: 1
@@ -101,7 +102,7 @@ APB response from flops and the registered pending counts.
    * - one link receiver
      - 70,000 with its lane
      - 87,720
-     - 71,190
+     - 72,570
      - 798
    * - one injector lane
      -
@@ -111,8 +112,8 @@ APB response from flops and the registered pending counts.
    * - control path (``tev_ctrl``)
      - 0.95 mm2 for all of these
      - 308,100
-     - 242,150
-     - 1,779
+     - 249,580
+     - 1,816
    * - register file with counters
      -
      - 240,200 and a 256 x 16 macro
@@ -151,24 +152,25 @@ APB response from flops and the registered pending counts.
    * - everything but links and lanes
      - 950,000
      - 972,700
-     - 862,650
+     - 870,070
      -
    * - whole block
      - 1,790,000 (40 % of the macros is 1,870,000)
      - 2,116,500
-     - 1,786,920
-     - 17,680
+     - 1,810,850
+     - 17,717
 
-The block is at 38.2 % of the macro area (4,677,163 um2 of macros in 27 instances),
-so the target is met with 0.08 mm2 to spare. The largest saving is the close line:
+The block is at 38.7 % of the macro area (4,677,163 um2 of macros in 27 instances),
+so the target is met with 0.06 mm2 to spare. The largest saving is the close line:
 the length, CRC and flags of a section with data go to line 0 of its first page, so
 the queue of eight closes with data left every link (see Closes). The event
 controller lost its twelve expected-event multiplexers to a copy bus (see Expected
 events), the builder its per-link descriptors, and the counters, register file and
 trigger receiver moved wide registers behind clock gates and sized the pending
 counts by the rate of their own events. The memory arbiter grew by the eight read
-captures (512 flops). A link with its lane is still 7,000 um2 over its own budget,
-which the rest of the block covers.
+captures (512 flops). The accept bus added 23,800 um2 over the controller and
+the links. A link with its lane is 8,400 um2 over its own budget, which the rest of
+the block covers.
 
 Event memory
 ------------
