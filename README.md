@@ -53,6 +53,7 @@ the coverage target is missed. `make test` runs the same tests without coverage.
 | `make synth` | OpenROAD-flow-scripts synthesis of `tev_top` with `syn/config.mk` and the area figure (outside CI) |
 | `make sta` | pre-placement timing of the `make synth` netlist at the slow and fast corners with OpenROAD (`syn/sta.sh`, outside CI) |
 | `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, the cell test `gls_cells` in Icarus and Verilator, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI, about 11 minutes) |
+| `make budget` | the port delays of every laid-out unit from the timing of the `make synth` netlist, into `syn/port_budget.txt` (`syn/budget.sh`, outside CI) |
 | `make pnr` | OpenROAD-flow-scripts layout of each unit of `tev_top` alone (`UNIT=` selects one or more) with `syn/pnr.mk` and `syn/constraint.sdc` to routing and the final reports, then `syn/pnr_report.sh`, one row per unit (outside CI, up to an hour a unit) |
 | `make coverage` | every test of `make test` with line coverage and the cover points of the RTL and the testbenches |
 
@@ -114,7 +115,8 @@ clean copy, and only the tests that killed a mutant are run there again.
   L2 windows and timeouts, thirteen violation codes with their actions, per-code
   counters, interrupt and halt mask.
 - Eight event slots, an ordered event queue in L1A order, a registered copy bus from
-  which every link loads its expected event and the one after it, and readout or
+  which every link loads its expected event and the one after it, an accept bus that
+  carries each L1-accepted event in the cycle after its accept, and readout or
   discard commands to the builder strictly in order.
 - Busy two cycles after the L0 that crosses a threshold, from slot and page counts
   with reserves, L0s judged against busy as it was when they were presented, the
