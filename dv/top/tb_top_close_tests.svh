@@ -277,46 +277,81 @@ task automatic test_r22_scoreboard();
 endtask
 
 // LINK_TIMEOUT AT 0
-// The first deadline cycle of an event is the cycle after its L1A, so every link in
-// the mask closes every event as MISSING without a section and every header is
-// stray: before the L1A, in the cycles right after it and later.
+// The first deadline cycle of an event is the cycle in which its L1A is acted on, so
+// every link closes it MISSING without a section. A header checked before that cycle
+// finds no expected event and one checked in it or later finds its event closed, so
+// every header is stray, and its section counts LENGTH + 3 stray words like a
+// BAD_HEADER section. Every link sends its bunch word in the L1A cycle in one round and
+// in the cycle after it in another.
 task automatic test_link_timeout_zero();
   l0_fields_t fields;
   link_in_t words[$];
   longint start;
-  int offsets[6] = '{-20, -3, 0, 1, 3, 40};
+  longint l1a;
+  int bunch_offsets[6] = '{-20, -2, -1, 0, 1, 40};  // bunch word after the L1A, plus link % 3
+  int offset;
+  longint measured;
   int stray[NumLinks];
+  int windows[3];  // bunch words before, in and right after the L1A cycle
   int length;
-  int events;
   boot();
   apb_write(RegLinkTimeout, 0);
   start_run();
   for (int link = 0; link < int'(NumLinks); link++) stray[link] = 0;
-  events = 0;
+  windows = '{0, 0, 0};
   for (int round = 0; round < 6; round++) begin
     fields = new_l0();
     start = now() + 2;
+    l1a = start + 100;
     trig_at(start, TRIG_L0, fields);
-    trig_at(start + 100, TRIG_L1A, fields);
+    trig_at(l1a, TRIG_L1A, fields);
     trig_at(start + 1000, TRIG_L2A, fields);
     for (int link = 0; link < int'(NumLinks); link++) begin
       length = (round + link) % 5;
-      words = {};
+      words  = {};
       build_section(words, fields.evt, aligned(fields.bc, link), length, plain(0));
-      stray[link] += length + 5;
-      link_add(link, start + 100 + offsets[round] + link % 3, words);
+      stray[link] += length + 3;
+      // the bunch word is the third word of the section
+      link_add(link, l1a + bunch_offsets[round] + link % 3 - 2, words);
     end
-    events++;
     drain();
+
+    // bunch word timing at the ports, then the counts
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      offset   = bunch_offsets[round] + link % 3;
+      measured = u_cov.zero_check_offset(link, fields.evt);
+      check(measured == longint'(offset), $sformatf(
+            "stimulus: link %0d checked the header of evt %06h %0d cycles after its L1A, planned %0d",
+            link,
+            fields.evt,
+            measured,
+            offset
+            ));
+      if (measured < 0) windows[0]++;
+      else if (measured == 0) windows[1]++;
+      else if (measured == 1) windows[2]++;
+      expect_model_link(link, LINK_EV_MISSING, round + 1);
+      expect_model_link(link, LINK_EV_SECTION, round + 1);
+      expect_model_link(link, LINK_EV_TIMEOUT, 0);
+      expect_model_link(link, LINK_EV_STRAY, stray[link]);
+    end
+    check(u_scoreboard.compared == round + 1, $sformatf(
+          "%0d fragments, expected %0d", u_scoreboard.compared, round + 1));
+    check_counters();
   end
-  for (int link = 0; link < int'(NumLinks); link++) begin
-    expect_model_link(link, LINK_EV_MISSING, events);
-    expect_model_link(link, LINK_EV_SECTION, events);
-    expect_model_link(link, LINK_EV_STRAY, stray[link]);
-  end
-  check(u_scoreboard.compared == events, $sformatf(
-        "%0d fragments, expected %0d", u_scoreboard.compared, events));
-  check_counters();
+  $display("LINK_TIMEOUT 0: %0d bunch words before the L1A cycle, %0d in it, %0d right after it",
+           windows[0], windows[1], windows[2]);
+  check(windows[1] == int'(NumLinks) && windows[2] == int'(NumLinks), $sformatf(
+        "stimulus: %0d bunch words in the L1A cycle and %0d after it, expected %0d each",
+        windows[1],
+        windows[2],
+        NumLinks
+        ));
+  check(u_cov.zero_after_l1a == int'(NumLinks), $sformatf(
+        "%0d headers checked in the cycle after their L1A closed MISSING, expected %0d",
+        u_cov.zero_after_l1a,
+        NumLinks
+        ));
 endtask
 
 // A LINK THAT ADVANCES TWICE IN A ROW

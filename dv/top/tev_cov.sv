@@ -309,8 +309,6 @@ module tev_cov
           u_close_line.sample(2);
         if (length > int'(FirstPageWords) && (length - FirstPageWords) % PageWords == 1)
           u_close_line.sample(3);
-        if (tb_top.u_model.link_timeout == 0 && tb_top.u_model.events[id].flags[link][FLAG_MISSING])
-          u_close_line.sample(4);
       end
     end
     if (closes >= 12) u_closes.sample(0);
@@ -466,6 +464,13 @@ module tev_cov
   int copy_ahead;
   int copy_among_l1as;
   longint copy_l1a_at[$];  // model cycles of the L1As presented lately
+  evt_cnt_t copy_evt[NumLinks];  // event counter of the header under way
+
+  // Model cycles of the L1As and header checks while LINK_TIMEOUT is 0, by event counter
+  localparam longint NoCheck = -(longint'(1) << 40);
+  longint zero_l1a_at[int];
+  longint zero_check_at[longint];  // key: event counter times NumLinks plus link
+  int zero_after_l1a;  // headers checked in the cycle after their L1A, event closed MISSING
 
   always @(posedge clk) begin
     for (int link = 0; link < int'(NumLinks); link++) copy_word[link] <= link_in[link];
@@ -478,6 +483,30 @@ module tev_cov
     return count;
   endfunction
 
+  // LINK_TIMEOUT AT 0
+  // A header of an event checked in the cycle after its L1A meets the first deadline
+  // cycle, so the point needs the model to close that event MISSING on the link.
+  task automatic sample_zero_timeout(int link, evt_cnt_t evt, longint now_cycle);
+    if (tb_top.u_model.link_timeout != 0) return;
+    zero_check_at[longint'(evt)*NumLinks+link] = now_cycle;
+    if (!zero_l1a_at.exists(int'(evt)) || zero_l1a_at[int'(evt)] != now_cycle - 1) return;
+    foreach (tb_top.u_model.events[id]) begin
+      if (tb_top.u_model.events[id].evt == evt && tb_top.u_model.events[id].closed[link] &&
+          tb_top.u_model.events[id].flags[link][FLAG_MISSING]) begin
+        zero_after_l1a++;
+        u_close_line.sample(4);
+      end
+    end
+  endtask
+
+  // Cycles from the L1A of an event to a link's check of its header, NoCheck if unseen
+  function automatic longint zero_check_offset(int link, evt_cnt_t evt);
+    longint key;
+    key = longint'(evt) * NumLinks + link;
+    if (!zero_l1a_at.exists(int'(evt)) || !zero_check_at.exists(key)) return NoCheck;
+    return zero_check_at[key] - zero_l1a_at[int'(evt)];
+  endfunction
+
   task automatic sample_copies();
     longint now_cycle;
     int expected;
@@ -485,22 +514,30 @@ module tev_cov
     bit checked;
     link_in_t word;
     now_cycle = tb_top.u_model.cycle;
-    if (tb_top.u_model.held_valid && tb_top.u_model.held_msg.kind == TRIG_L1A)
+    if (tb_top.u_model.held_valid && tb_top.u_model.held_msg.kind == TRIG_L1A) begin
       copy_l1a_at.push_back(now_cycle);
+      if (tb_top.u_model.link_timeout == 0)
+        zero_l1a_at[int'(tb_top.u_model.held_msg.evt)] = now_cycle;
+    end
     while (copy_l1a_at.size() > 0 && now_cycle - copy_l1a_at[0] > CopySoon)
       void'(copy_l1a_at.pop_front());
     for (int link = 0; link < int'(NumLinks); link++) begin
       word = copy_word[link];
       checked = 0;
       if (word.valid && !(word.ctrl && word.data[15:12] == CTRL_IDLE)) begin
-        if (word.ctrl && word.data[15:12] == CTRL_HEADER) copy_header[link] = 1;
-        else if (word.ctrl) copy_header[link] = 0;
-        else if (copy_header[link] == 1) copy_header[link] = 2;
-        else if (copy_header[link] == 2) begin
+        if (word.ctrl && word.data[15:12] == CTRL_HEADER) begin
+          copy_header[link] = 1;
+          copy_evt[link][23:16] = word.data[7:0];
+        end else if (word.ctrl) copy_header[link] = 0;
+        else if (copy_header[link] == 1) begin
+          copy_header[link] = 2;
+          copy_evt[link][15:0] = word.data;
+        end else if (copy_header[link] == 2) begin
           copy_header[link] = 0;
           checked = 1;
         end
       end
+      if (checked) sample_zero_timeout(link, copy_evt[link], now_cycle);
       if (!checked || copy_expected[link] < 0 || now_cycle - copy_changed[link] > CopySoon)
         continue;
       moving = 0;
@@ -686,10 +723,12 @@ module tev_cov
     copy_ahead = 0;
     copy_among_l1as = 0;
     copy_l1a_at.delete();
+    zero_after_l1a = 0;
     for (int code = 0; code < 16; code++) seen_viol_count[code] = 0;
     for (int link = 0; link < int'(NumLinks); link++) begin
       seen_played[link] = 0;
       copy_header[link] = 0;
+      copy_evt[link] = '0;
       copy_expected[link] = -1;
       copy_changed[link] = -1;
       copy_from_idle[link] = 0;
