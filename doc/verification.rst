@@ -253,9 +253,11 @@ model's bounds in every cycle and ends with every counter against it.
      - the scoreboard's self test on six fragments, and the count of the fields it
        checked
    * - ``top_link_timeout_zero``
-     - ``LINK_TIMEOUT`` at 0, with headers before the L1A, in the cycles right after
-       it and later; every event closes MISSING on every link and every header is
-       stray
+     - ``LINK_TIMEOUT`` at 0 over six events, each link sending its bunch word 20 to
+       18 cycles before the L1A, 2 before to 3 after it, or 40 to 42 after it, so
+       that every link has one in the L1A cycle and one in the cycle after it; the
+       timing is measured at the ports, every event closes MISSING on every link, and
+       every stray section counts LENGTH + 3 stray words, checked after each event
    * - ``top_link_double_advance``
      - a link closes its expected event MISSING with the header of the next one and
        then advances again at once, with 0 to 3 idle words between the sections, and

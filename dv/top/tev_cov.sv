@@ -305,6 +305,7 @@ module tev_cov
           one_word++;
           if (tb_top.u_model.events[id].flags[link][FLAG_NO_END]) one_word_no_end++;
         end
+        if (tb_top.u_model.link_timeout == 0) zero_window_closed(id, link);
         if (length >= int'(FirstPageWords) && (length - FirstPageWords) % PageWords == 0)
           u_close_line.sample(2);
         if (length > int'(FirstPageWords) && (length - FirstPageWords) % PageWords == 1)
@@ -470,6 +471,7 @@ module tev_cov
   localparam longint NoCheck = -(longint'(1) << 40);
   longint zero_l1a_at[int];
   longint zero_check_at[longint];  // key: event counter times NumLinks plus link
+  bit zero_window[longint];  // headers checked in the cycle after their L1A, event open
   int zero_after_l1a;  // headers checked in the cycle after their L1A, event closed MISSING
 
   always @(posedge clk) begin
@@ -487,15 +489,28 @@ module tev_cov
   // A header of an event checked in the cycle after its L1A meets the first deadline
   // cycle, so the point needs the model to close that event MISSING on the link.
   task automatic sample_zero_timeout(int link, evt_cnt_t evt, longint now_cycle);
+    longint key;
     if (tb_top.u_model.link_timeout != 0) return;
-    zero_check_at[longint'(evt)*NumLinks+link] = now_cycle;
+    key = longint'(evt) * NumLinks + link;
+    zero_check_at[key] = now_cycle;
     if (!zero_l1a_at.exists(int'(evt)) || zero_l1a_at[int'(evt)] != now_cycle - 1) return;
+    zero_window[key] = 1'b1;
     foreach (tb_top.u_model.events[id]) begin
-      if (tb_top.u_model.events[id].evt == evt && tb_top.u_model.events[id].closed[link] &&
-          tb_top.u_model.events[id].flags[link][FLAG_MISSING]) begin
-        zero_after_l1a++;
-        u_close_line.sample(4);
-      end
+      if (tb_top.u_model.events[id].evt == evt && tb_top.u_model.events[id].closed[link])
+        zero_window_closed(id, link);
+    end
+  endtask
+
+  // The model may close the event in the check cycle or in a later one
+  task automatic zero_window_closed(int id, int link);
+    longint key;
+    key = longint'(tb_top.u_model.events[id].evt) * NumLinks + link;
+    if (!zero_window.exists(key)) return;
+    zero_window.delete(key);
+    if (tb_top.u_model.events[id].flags[link] == 8'(1 << FLAG_MISSING) &&
+        tb_top.u_model.events[id].length[link] == 0) begin
+      zero_after_l1a++;
+      u_close_line.sample(4);
     end
   endtask
 
