@@ -395,6 +395,16 @@ search of the model was then rewritten with the same behaviour, and only
 The targets measured the same figures as in the run above. Units, mutants, formal
 proofs and coverage were not run again.
 
+``top_link_timeout_zero`` then counted five stray words for every stray header besides
+its payload. The specification counts the header words once and the END pair twice,
+as for a BAD_HEADER section, so a stray section counts LENGTH + 3 stray words, and the
+model and the design agree. The test now uses that count and sends every link's bunch
+word in the L1A cycle in one event and in the cycle after it in another. It passed
+together with ``top_smoke`` on one build, with
+``dv/run.sh -j 3 -k '^(top_link_timeout_zero|top_smoke)$'``, and checks that the
+point ``link_timeout_zero`` was sampled on every link. Its waiver was removed. No other
+test and no coverage run followed this change.
+
 In the same run the targets measured 99.98 % readout utilization, 89.46 % page
 efficiency and 6.08 % busy fraction against 6.01 % in the model (two independent
 stages 3.51 %). The busy fraction is higher than the 3.53 % before the close line
