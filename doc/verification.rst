@@ -411,7 +411,7 @@ stages 3.51 %). The busy fraction is higher than the 3.53 % before the close lin
 because the claim and the reserve grew to 108 pages and the spares to four a link.
 Line coverage was 96.1 % and 215 of 217 cover points were hit. The two missed points
 belong to the two tests of the first list above and of the known issues
-(``overdue_beside_data`` and ``link_timeout_zero``). The second is waived in
+(``overdue_beside_data`` and ``link_timeout_zero``). The second was waived in
 ``dv/coverage_waivers.txt`` with that reason.
 
 The reference model assumes that a link holds its copies of the expected event and
