@@ -253,9 +253,11 @@ model's bounds in every cycle and ends with every counter against it.
      - the scoreboard's self test on six fragments, and the count of the fields it
        checked
    * - ``top_link_timeout_zero``
-     - ``LINK_TIMEOUT`` at 0, with headers before the L1A, in the cycles right after
-       it and later; every event closes MISSING on every link and every header is
-       stray
+     - ``LINK_TIMEOUT`` at 0 over six events, each link sending its bunch word 20 to
+       18 cycles before the L1A, 2 before to 3 after it, or 40 to 42 after it, so
+       that every link has one in the L1A cycle and one in the cycle after it; the
+       timing is measured at the ports, every event closes MISSING on every link, and
+       every stray section counts LENGTH + 3 stray words, checked after each event
    * - ``top_link_double_advance``
      - a link closes its expected event MISSING with the header of the next one and
        then advances again at once, with 0 to 3 idle words between the sections, and
@@ -393,13 +395,23 @@ search of the model was then rewritten with the same behaviour, and only
 The targets measured the same figures as in the run above. Units, mutants, formal
 proofs and coverage were not run again.
 
+``top_link_timeout_zero`` then counted five stray words for every stray header besides
+its payload. The specification counts the header words once and the END pair twice,
+as for a BAD_HEADER section, so a stray section counts LENGTH + 3 stray words, and the
+model and the design agree. The test now uses that count and sends every link's bunch
+word in the L1A cycle in one event and in the cycle after it in another. It passed
+together with ``top_smoke`` on one build, with
+``dv/run.sh -j 3 -k '^(top_link_timeout_zero|top_smoke)$'``, and checks that the
+point ``link_timeout_zero`` was sampled on every link. Its waiver was removed. No other
+test and no coverage run followed this change.
+
 In the same run the targets measured 99.98 % readout utilization, 89.46 % page
 efficiency and 6.08 % busy fraction against 6.01 % in the model (two independent
 stages 3.51 %). The busy fraction is higher than the 3.53 % before the close line
 because the claim and the reserve grew to 108 pages and the spares to four a link.
 Line coverage was 96.1 % and 215 of 217 cover points were hit. The two missed points
 belong to the two tests of the first list above and of the known issues
-(``overdue_beside_data`` and ``link_timeout_zero``). The second is waived in
+(``overdue_beside_data`` and ``link_timeout_zero``). The second was waived in
 ``dv/coverage_waivers.txt`` with that reason.
 
 The reference model assumes that a link holds its copies of the expected event and
