@@ -416,14 +416,17 @@ belong to the two tests of the first list above and of the known issues
 
 The reference model assumes that a link holds its copies of the expected event and
 of the event after it whenever it checks a header. The specification (Header check)
-allows a copy to be up to 25 cycles late, and a header that meets a missing copy can
-be given up by the design where the model matches it. No top-level test failed this
-way, but the model does not decide such headers, which the README lists as a known
-issue.
+guarantees this for a front end that sends one section for each L1-accepted event in
+order. It leaves one case open: a header ahead by one whose HEADER comes within three
+cycles of the close that made its event the next one can be given up as stray. The
+model does not leave such a header undecided, so a test that sends one would fail
+where the design follows the specification. No test sends one, which the README lists
+as a known issue.
 
-The ``top_copy_*`` tests put header checks into that window on purpose and rely on
-the model's assumption, so a late copy that costs a link its section fails them with
-a stray count and a fragment the model does not match. The copy bus cannot be seen at
+The ``top_copy_*`` tests put header checks close to the close or L1A that made their
+copy necessary, on purpose, and rely on the model's assumption, so a late copy that
+costs a link its section fails them with a stray count and a fragment the model does
+not match. The copy bus cannot be seen at
 the ports, so the cover group ``cg_copy`` in ``tev_cov`` samples the timing instead.
 It counts header checks within four cycles after the link's expected event changed,
 by an L1A or by the link's own close, and among the checks after a close those with
