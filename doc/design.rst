@@ -1383,7 +1383,7 @@ with their pins towards a channel of 240 um between the rows.
      - 800 x 520
    * - ``tev_desc_store``
      - three 64 x 64
-     - 900 x 480
+     - 1,200 x 640
    * - ``tev_builder``
      - none
      - from utilization

@@ -18,7 +18,9 @@ PNR_DIE_tev_recovery = 0 0 150 150
 PNR_DIE_tev_pattern_lane = 0 0 360 300
 PNR_DIE_tev_trig_log = 0 0 900 380
 PNR_DIE_tev_page_alloc = 0 0 800 520
-PNR_DIE_tev_desc_store = 0 0 900 480
+# The descriptor store at 900 x 480 um stopped in global routing on congestion between
+# its three macros, so it gets room for the wide close and read buses.
+PNR_DIE_tev_desc_store = 0 0 1200 640
 # Eight 2048 x 64 macros in two rows of four, with the arbiters in the channel between
 # the rows.
 PNR_DIE_tev_mem_arb = 0 0 3380 1580
