@@ -1361,7 +1361,8 @@ recovery controller, which is too small for the 100 um core that the power ring
 needs, are given a die in ``syn/pnr.mk``. The core is 20 um inside the die for the
 ring, every macro has a 20 um halo, and placement is timing-driven at a density of
 0.60. The macro placer puts the eight banks of ``tev_mem_arb`` in two rows of four
-with their pins towards a channel of 240 um between the rows.
+with their pins towards a channel of about 640 um between the rows (240 um left global
+routing over capacity there).
 
 .. list-table::
    :header-rows: 1
@@ -1377,7 +1378,7 @@ with their pins towards a channel of 240 um between the rows.
      - 360 x 300
    * - ``tev_mem_arb``
      - eight 2048 x 64
-     - 3,380 x 1,580
+     - 3,380 x 1,980
    * - ``tev_page_alloc``
      - 512 x 16 single-port, 512 x 16 two-port
      - 800 x 520

@@ -22,8 +22,9 @@ PNR_DIE_tev_page_alloc = 0 0 800 520
 # its three macros, so it gets room for the wide close and read buses.
 PNR_DIE_tev_desc_store = 0 0 1200 640
 # Eight 2048 x 64 macros in two rows of four, with the arbiters in the channel between
-# the rows.
-PNR_DIE_tev_mem_arb = 0 0 3380 1580
+# the rows. A channel of 240 um (die 3380 x 1580 um) left global routing over capacity
+# there, so the die is 400 um taller.
+PNR_DIE_tev_mem_arb = 0 0 3380 1980
 
 ifneq ($(PNR_DIE_$(DESIGN_NAME)),)
   export DIE_AREA = $(PNR_DIE_$(DESIGN_NAME))
