@@ -1361,7 +1361,7 @@ recovery controller, which is too small for the 100 um core that the power ring
 needs, are given a die in ``syn/pnr.mk``. The core is 20 um inside the die for the
 ring, every macro has a 20 um halo, and placement is timing-driven at a density of
 0.60. The macro placer puts the eight banks of ``tev_mem_arb`` in two rows of four
-with their pins towards a channel of about 640 um between the rows (240 um left global
+with their pins towards a channel of about 600 um between the rows (240 um left global
 routing over capacity there).
 
 .. list-table::
