@@ -65,40 +65,30 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine.
 
-We measured the targets of this revision one at a time in a fresh clone with an
-empty HOME, with `/usr/bin/time` around each `make` target and three jobs
-(`OMP_NUM_THREADS=3`, which sets what `nproc` reports). The 8-core build machine
-was shared with other builds and layout runs, with a load average of 20 to 28, so
-the wall times are long and only the CPU times compare. `make formal` was timed
-task by task with the same `sby` commands. `make mutants-ci` was not run on this
-revision, and its row is the `.ci/run` of the revision before the close-line fixes
-on the same machine under a lighter load.
+The figures below come from `.ci/run` on a fresh clone of this revision's RTL, tests
+and scripts (before the last edits of this README and the layout notes), with an
+empty HOME, on the 8-core build machine while eight unit layouts, a gate-level run and
+other mutant runs loaded it (load average 18 to 28). The run passed.
 
-| target | wall time | CPU time | revision |
-| --- | --- | --- | --- |
-| `make lint` | 80 s | 0.3 core-minutes | this one |
-| `make coverage` | 52 minutes | 57.9 core-minutes (236 tests) | this one |
-| `make elab` | 75 s | 0.2 core-minutes | this one |
-| `make formal` | 24 minutes | 5.5 core-minutes | this one |
-| `make mutants-ci` | 19 minutes | 48.3 core-minutes (35 rows) | before the close-line fixes |
+| target | wall time | CPU time |
+| --- | --- | --- |
+| `make lint` | 49 s | 0.3 core-minutes |
+| `make coverage` | 45 minutes | 65.7 core-minutes (250 tests) |
+| `make elab` | 17 s | 0.2 core-minutes |
+| `make formal` | 7 minutes | 5.9 core-minutes |
+| `make mutants-ci` | 15 minutes | 45.2 core-minutes (36 rows) |
+| total | 68 minutes | 117.1 core-minutes |
 
-The unit testbenches compile their C++ at `-O0`, since most of their tests run for
-milliseconds, and Verilator unrolls no loop past 8,000 statements. That keeps the
-constant loops of the testbenches, whose bodies hold inlined tasks, from being
-copied, while every loop of the RTL is unrolled as before. Built one at a time, the
-coverage builds of the 19 unit testbenches took 9.5 core-minutes, against 18.3
-core-minutes at `-O1` with the default unrolling, three at a time, in a coverage run
-of the revision before (`tb_ctrl` fell from 3.9 to 1.0 core-minutes). The C++ of the
-`tb_top` coverage build shrank from 112 MB to 85 MB. That build took 25.3
-core-minutes before the change on the same machine, and it was not timed on its
-own after it.
+That is over the limit of 100 core-minutes (Known issues). The unit testbenches
+compile their C++ at `-O0`, since most of their tests run for milliseconds, and
+Verilator unrolls no loop past 8,000 statements. That keeps the constant loops of the
+testbenches, whose bodies hold inlined tasks, from being copied, while every loop of
+the RTL is unrolled as before. Measured one build at a time on the revision before,
+it cut the coverage builds of the unit testbenches from 18.3 to 9.5 core-minutes and
+the C++ of the `tb_top` coverage build from 112 MB to 85 MB.
 
-With the mutant figure of the earlier revision the sum is 112 core-minutes, so CI
-is over its limit until `make mutants-ci` is measured again on this revision and
-found below 36 core-minutes. The mutant builds use the same unrolling limit, but no
-figure has been taken for them.
-
-CI runs every fourth row of the mutant table and `make mutants` runs all of them.
+CI runs every fourth row of the mutant table (36 of 144) and `make mutants` runs all
+of them.
 The CI share takes the eqy proofs of its rows marked `equivalent (proved)` as given,
 and `make mutants` runs every proof again. Mutant testbenches are built once on the
 clean copy, and only the tests that killed a mutant are run there again.
@@ -162,28 +152,26 @@ The figures are of this revision unless a row says otherwise.
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
 | busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.08 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 38.2 % (1.787 mm2 of cells, 4.677 mm2 of macros, 17,680 flops) | `make synth` |
+| standard-cell area against SRAM macro area | below 40 % | 38.7 % (1.811 mm2 of cells, 4.677 mm2 of macros, 17,717 flops) | `make synth` |
 | worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.226 ns, 0 failing endpoints | `make sta` |
 | worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.956 ns, 0 failing endpoints | `make sta` |
 | worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,267 / 1,162 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
-| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 96.1 % (2,510 of 2,613) over the tests that passed in the `.ci/run` described under Build and test | `make coverage` |
-| cover points of the test plan hit | all | 215 of 217 in that run. The two points not hit (`link_timeout_zero`, `overdue_beside_data`) are hit only by two tests that fail as known issues, and are now waived for that reason | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | CI share of this revision (35 rows): 29 killed, 2 proved equivalent in an earlier revision, 3 on lines that are gone, and M125 survived on a package function that nothing used any more, which was removed after the run. The table was not brought to the present RTL (Known issues) | `make mutants-ci` |
+| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 96.2 % (2,555 of 2,657) over 250 tests, all passing | `make coverage` |
+| cover points of the test plan hit | all | 223 of 223, none waived | `make coverage` |
+| mutants killed or proved equivalent | all, at most two waived | CI share (36 rows): 35 killed and M078 waived. Outside the share, 39 rows ran on this revision's RTL and were killed, and the others ran on the revision before the accept bus, whose RTL differs only in `tev_mec`, `tev_link_rx` and `tev_pkg`: killed or proved equivalent but for M098, which survives its unit tests and whose top-level tests were not run, and the second waiver M119 (Known issues) | `make mutants-ci`, `mut/run.sh` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | `tev_rdo` signs off; four units miss setup; six units not laid out on this RTL (see Layout) | `make pnr` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | five units of eleven sign off, `tev_desc_store` misses after two attempts, five were still in routing (see Layout) | `make pnr` |
 
 The busy fraction rose from 3.53 % before the close line, because the claim of a link
 grew to nine pages with its close line, the page reserve to 108 and the spares to four
-a link. `make sta` now times the netlist against the port budget of
-`syn/constraint.sdc` (Layout below), which is why its setup slack is lower than the
-+2.78 ns of the previous revision. It runs after a net repair for slew, capacitance and
+a link. `make sta` times the netlist of `tev_top` against the fixed budget of its own
+ports in `syn/constraint.sdc`. It runs after a net repair for slew, capacitance and
 fanout with wire-load estimates, without placement, and without recovery and removal
 checks, because reset nets are buffered only in placement. `doc/design.rst` gives the
-area per unit against its budget (Area budget). `make synth` ran on this revision. `make sta` and `make gls`
-ran on the netlist of the revision before the gated FIFO was folded into `tev_fifo`,
-which synthesizes to the same cells.
+area per unit against its budget (Area budget). `make synth`, `make sta` and
+`make gls` ran on the RTL of this revision.
 
 `make formal` proves at small sizes that the allocator never grants a page that is
 held and never loses one, with the free list in residue rings (k-induction), that
@@ -191,71 +179,91 @@ commands leave in L1A order (PDR), that a stored and decided head is freed withi
 bound (PDR), and that available pages equal free pages less unused claims and never
 go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). The depth of
 each bounded proof is in `doc/verification.rst`. `make model` runs the two Murphi
-models: no error (472,438 and 3,172 states), run on this revision; the page model keeps two spares a link at its small size, and the ownership protocol it checks does not depend on the number.
+models: no error (472,438 and 3,172 states, the first in 269 s of its 300), run on
+this revision. The page model keeps two spares a link
+at its small size, and the ownership protocol it checks does not depend on the
+number.
 
 ### Layout
 
-The block has about 120,000 cells (`make synth`), more than a layout run routes in a few hours, and its one
-whole-block run stopped in global routing on local congestion. It is therefore laid
-out unit by unit, as the requirements allow past 40,000 cells: each unit of `tev_top`
-with its own macros, from one config (`syn/pnr.mk`) and one SDC
-(`syn/constraint.sdc`) that gives every port separate maximum and minimum delays
-(`doc/design.rst`, Layout). The link receiver and the injector lane are laid out once
-each. These runs used the RTL of the units as it is here, except where the row says
-otherwise.
+The block has about 120,000 cells (`make synth`), more than a layout run routes in a
+few hours, and its one whole-block run stopped in global routing on local
+congestion. It is therefore laid out unit by unit, as the requirements allow past
+40,000 cells: each unit of `tev_top` with its own macros, from one config
+(`syn/pnr.mk`) and one SDC (`syn/constraint.sdc`). The link receiver and the
+injector lane are laid out once each.
+
+Every port of a unit has separate maximum and minimum delays. The maximum delays come
+from `syn/port_budget.txt`, which `make budget` writes from the timing of the whole
+block: an input arrives when the unit that drives it delivers it in the `make synth`
+netlist, and an output must leave the receiving unit the time its logic takes there,
+each with 0.5 ns of wire. A fixed split of the period (2.5 ns in the sender, 2.5 ns of
+wire, 7.5 ns in the receiver), which the previous layouts used, failed every unit on
+its handshakes, whose ready depends on its valid in the same cycle, although the
+whole block meets setup on them (`doc/design.rst`, Port budget). The minimum delays
+are fixed, and the ports of `tev_top` keep the fixed split.
 
 | unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow / fast | DRC | state |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tev_rdo` | 1,692 | 258 x 258 | +0.210 / 0 / 0 | +1.562 / 0 / 0 | +0.242 / +0.067 | 0 | signed off (RTL before its FIFO became the gated form of `tev_fifo`, which synthesizes to the same cells) |
-| `tev_page_alloc` | 3,608 | 800 x 520 | -4.015 / -103.8 / 27 | -3.116 / -82.2 / 27 | +0.270 / +0.064 | 0 | missed, two attempts |
-| `tev_trig_log` | 3,875 | 900 x 380 | -4.618 / -131.0 / 33 | -2.948 / -6.9 / 9 | +0.279 / +0.068 | 0 | missed, one attempt |
-| `tev_pattern_lane` | 1,166 | 360 x 300 | -5.334 / -135.5 / 35 | -3.640 / -63.8 / 19 | +0.222 / +0.077 | 0 | missed, one attempt (RTL before the copy bus) |
-| `tev_recovery` | 155 | 150 x 150 | -3.524 / -61.3 / 21 | -2.915 / -56.2 / 21 | +0.227 / +0.096 | 0 | missed, two attempts |
-| `tev_link_rx`, `tev_mem_arb`, `tev_desc_store`, `tev_builder`, `tev_ctrl`, `tev_regs` | | | | | | | not laid out on this RTL |
+| `tev_pattern_lane` | 816 | 360 x 300 | +4.600 / 0 / 0 | +5.036 / 0 / 0 | +0.221 / +0.173 | 0 | signed off |
+| `tev_page_alloc` | 3,405 | 800 x 520 | +3.507 / 0 / 0 | +4.530 / 0 / 0 | +0.267 / +0.056 | 0 | signed off |
+| `tev_rdo` | 1,627 | 258 x 258 | +0.205 / 0 / 0 | +1.241 / 0 / 0 | +0.241 / +0.018 | 0 | signed off |
+| `tev_trig_log` | 3,761 | 900 x 380 | +3.304 / 0 / 0 | +4.610 / 0 / 0 | +0.228 / +0.095 | 0 | signed off |
+| `tev_recovery` | 156 | 150 x 150 | +5.643 / 0 / 0 | +6.194 / 0 / 0 | +0.473 / +0.191 | 0 | signed off |
+| `tev_desc_store` | 3,864 | 1,200 x 640 | +2.446 / 0 / 0 after clock-tree synthesis | +4.849 / 0 / 0 after clock-tree synthesis | +0.198 / +0.193 after clock-tree synthesis | | missed after two attempts: global routing stopped on local overflow at 900 x 480 and at 1,200 x 640 (4,256 overflowing edges with 13.7 % of the routing resources used) |
+| `tev_mem_arb` | 22,239 | 3,380 x 1,980 | -0.028 / -0.028 / 1 after clock-tree synthesis | +3.818 / 0 / 0 after clock-tree synthesis | +0.223 / +0.164 after clock-tree synthesis | | second attempt in global routing at the time of this revision; the first (3,380 x 1,580) was stopped in global routing after 16 of its 30 iterations against overflow in the channel |
+| `tev_builder` | 9,393 | 589 x 589 | +2.248 / 0 / 0 after clock-tree synthesis | +6.013 / 0 / 0 after clock-tree synthesis | +0.199 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
+| `tev_ctrl` | 23,105 | 827 x 827 | +0.003 / 0 / 0 after clock-tree synthesis | +1.566 / 0 / 0 after clock-tree synthesis | +0.194 / +0.198 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
+| `tev_link_rx` | 5,900 | 463 x 463 | +1.938 / 0 / 0 after clock-tree synthesis | +4.236 / 0 / 0 after clock-tree synthesis | +0.220 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
+| `tev_regs` | 16,149 | 800 x 800 | -0.012 / -0.022 / 2 after clock-tree synthesis (APB response to its port) | +1.055 / 0 / 0 after clock-tree synthesis | +0.191 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision, with 13,039 violations after its first iteration |
 
-Every run routed every net with no DRC violation and met hold. Every setup miss is a
-path from an input port to an output port, or from macro read data to an output port,
-with no flop on it (for example `next_wr_valid` to `next_wr_ready` in the allocator,
-the log macro's read data to `win_rsp`, the requests to the pulses of the recovery
-controller). Under a budget that gives the other side of each port its share of the
-period such a path cannot meet timing, so each needs a register stage or a shorter
-handshake in the RTL. The figures come from `syn/pnr_report.sh` on the layouts of
+The signed-off units routed every net with no DRC violation. The port budget of
+`tev_page_alloc`, `tev_rdo`, `tev_trig_log` and `tev_recovery` was taken from the
+`make synth` netlist of the revision before the accept bus, with the ports of
+`tev_top` given 0.5 ns more, and that of `tev_pattern_lane` from this revision. On
+their ports the committed table is looser or at most 0.05 ns tighter
+(`tev_trig_log`, one input), which their worst slack covers. `tev_regs` and
+`tev_mem_arb` were also started with that earlier table; the two `tev_regs` paths
+that fail after clock-tree synthesis end at `apb_rsp`, a port of `tev_top`, whose
+budget the committed table relaxes by the 0.5 ns of that earlier table. `tev_ctrl`,
+`tev_link_rx`, the second `tev_mem_arb` and the second `tev_desc_store` used the
+committed table. The figures come from `syn/pnr_report.sh` on the layouts of
 `make pnr UNIT=<unit>`.
 
 ## Release
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut: the layout of the units does not sign off, and a data-loss hazard of the
-expected-event copies is known.
+not cut: the layout of the units does not yet sign off, CI is over its CPU limit, and
+one mutant survives.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
-| no known data corruption or hang | not met: a link can give up a short section as stray while its copy of the expected event is late (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | not met: the `.ci/run` above failed `make coverage` on three top-level tests, since fixed or listed, and on two stale coverage waivers, since corrected, and its CPU time is over the limit (Known issues) |
-| every mutant killed or proved equivalent, at most two waived | not shown for this revision: the table has not been brought to the present RTL (Known issues) |
+| no known data corruption or hang | met for a front end that follows the protocol. A header ahead by one (after a front end skipped an event) that comes within three cycles of the close before it is given up as stray, as the specification states (Known issues) |
+| lint, test, coverage, elab, formal and mutants in CI | `.ci/run` passes, but takes 117.1 core-minutes against a limit of 100 (Build and test) |
+| every mutant killed or proved equivalent, at most two waived | not shown: M098 survives its unit tests, and M123 and M159 were proved on `tev_pkg` before the accept bus changed it (Known issues) |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
-| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: one unit of eleven signs off (Layout) |
+| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: five units of eleven sign off, `tev_desc_store` stops in global routing after two attempts, and five units had not finished routing (Layout) |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| The expected-event copy bus lets a link lack its copy of an event for up to 25 cycles after the event became its expected event or the one after it (`doc/interface.rst`, Header check). A link that sends short sections back to back while other links ask for other events can then give up a section of five or more payload words as stray. | The bus carries one event a cycle and serves links at different queue positions in turn. No test has shown the loss, but the bound does not exclude it. The copy requests after a close need a priority that bounds the wait below the three cycles before the next header check, or the copy must come with the close. |
-| The reference model assumes that every copy of an expected event is present when a header is checked. | The specification allows the copy to be up to 25 cycles late, so a test whose headers meet that window could see the design give up a header that the model matches. The top-level tests pass with the design as it is. A model that fails every test whose headers fall inside the window would leave ten top-level tests undecided. |
-| `top_link_timeout_zero` fails (listed in `dv/known_issues.list`). | With `LINK_TIMEOUT` at 0 a header whose bunch word comes in the cycle after the L1A opens the section, which closes with TIMEOUT, where the specification's example makes the header stray. Main's RTL before this revision did the same. |
-| `top_random_errors_2` fails (listed). | After an L1 timeout with every other slot held, `busy` stays high two cycles past the cycle in which the specification frees the slot (its log entry), and the model frees that slot when the timeout is found instead. Both differ from the specification. |
-| `top_link_dead_overdue` fails (listed). | Each round of overdue events starts before the slots of the round before have come back, so the model cannot decide three L0s near the resource edge. The stimulus needs a wait before each round. |
-| The model judges a locked register write against `CTRL.RUN_EN` and `STATUS.RUN_IDLE` at the time of the write, while the specification (Register access) judges it in the setup phase with `CTRL.RUN_EN` of that cycle and the one before. | No top-level test writes a locked register in the cycle after the run is stopped, where the two differ. `regs_lock_edge` tests the rule in the register file's own testbench. |
-| The mutant table has rows whose recorded line or text no longer matches the RTL, in the units rewritten in this revision, and the eqy wrappers of M077, M097 and M123 in `mut/eqy/` were written for the interfaces before the close line. | `mut/run.sh` reports a row whose text is gone as GONE without failing, and `make mutants-ci` takes the proofs as given. `make mutants`, which proves them again, fails on those wrappers until they are rewritten. The table was not re-anchored and extended over the present RTL in this revision. |
-| The units but `tev_rdo` miss setup in their own layout, and six units were not laid out on this RTL. | Each miss is a path from an input port to an output port, or from macro read data to an output port, with no flop (Layout). Each needs a register stage or a shorter handshake in the RTL. |
+| A link gives up as stray a header ahead by one (its expected event was skipped by the front end) whose HEADER comes within three cycles of the close that made its event the next one (`doc/interface.rst`, Header check). The section of that event is lost for the link, and the event closes without it. | The copy of the event after the expected one is sent on the copy bus after the close that asks for it and can be read from ten cycles after the close. A front end that follows the protocol never meets this case, because its sections carry the expected event. |
+| The reference model assumes that a link holds the copy of every event that a header is compared with. | The specification guarantees that for a front end that follows the protocol. The model does not leave undecided the header ahead by one of the row above, so a test that sends one inside that window would fail where the design follows the specification. |
+| The model enters L1 and L2 timeouts that are found in the same cycle in the order it found them. | The specification lets such entries take any order, so two timeouts with different claims could leave the available pages different from the design's for one cycle. No test has shown it. The model's check of log time stamps still allows -2 to +6 cycles. |
+| In the control-path testbench, `copy_worst` never had a link that could load from the copy bus and the accept bus in the same cycle. | That case is covered only by the link test `copy_late`, with the link bench's own model of the buses, which serves the oldest request first rather than the controller's exact rotation. |
+| Mutant M098 (`tev_link_parse`, the verdict of a header that is given up) survives its unit tests. | Its top-level tests were not run on this revision. A `tb_link_rx` test with a header one event ahead of an expected event that is then skipped would catch it. |
+| The eqy proofs of M123 and M159 (`tev_pkg`) ran on the package before the accept bus added its fields, and the rows outside the CI share that no run since reached (for example M077, proved by `mut/equiv.sh` alone) keep the verdicts of that revision. | `make mutants` runs every row and proof again; it was not run to the end on this revision. Two rows are waived (M078 and M119), which is the limit. |
+| `.ci/run` takes 117.1 core-minutes of CPU time against a limit of 100 (Build and test). | `make coverage` takes 65.7 and `make mutants-ci` 45.2. The mutant share builds the top-level testbench without optimization and runs `top_random_mix_1` and `top_snapshot` on it for the waived row M078 and for rows that survive their unit tests. The figure was taken on a loaded machine. |
+| The layout of `tev_desc_store` stops in global routing on local overflow, at two die sizes. | The overflow is local (13.7 % of the resources used in all), between the three 64 x 64 macros and the wide close and read buses. A macro placement with the buses' pins towards one channel, or fewer wires on the read bus, is the next step. Its timing after clock-tree synthesis is met. |
+| The layouts of `tev_mem_arb` (second attempt), `tev_builder`, `tev_ctrl`, `tev_link_rx` and `tev_regs` had not finished when this revision was committed. | Detailed routing takes over an hour a unit on the shared machine. Their figures after clock-tree synthesis are in the Layout table. `tev_regs` had 13,039 routing violations after its first detailed-routing iteration. |
+| The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block. | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). The slack column of `syn/port_budget.txt` shows how much each port can lose. The budget must be written again when the RTL changes. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The unit testbenches use models written by the unit's own designer. | The top-level reference model is the independent check. |
-| `builder_run_clear` fails with "event 0 taken twice" when run with `+SEED=6` (the listed seed passes). | Found by a probe with another seed on the RTL before this revision and not analysed. |
-| `.ci/run` took 120.6 core-minutes of CPU time against a limit of 100 (table under Build and test), and it has not run to the end on this exact revision. | `make coverage` took 67.5 core-minutes, of which the coverage build of `tb_top` is about 22 and the 81 top-level tests under coverage most of the rest. The machine was loaded during part of the run. The last test and waiver fixes came after the run and were checked by running the changed tests alone. |
 
-`dv/known_issues.list` holds the three failing top-level tests above. A listed test
-that passes fails the run, so the list stays current.
+`dv/known_issues.list` holds the failing tests above. A listed test that passes fails
+the run, so the list stays current.
