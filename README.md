@@ -162,7 +162,7 @@ The figures are of this revision unless a row says otherwise.
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | five units of eleven sign off, `tev_desc_store` misses after two attempts, five were still in routing (see Layout) | `make pnr` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | seven units of eleven sign off, `tev_desc_store` misses after two attempts, three were still in routing (see Layout) | `make pnr` |
 
 The busy fraction rose from 3.53 % before the close line, because the claim of a link
 grew to nine pages with its close line, the page reserve to 108 and the spares to four
@@ -212,17 +212,18 @@ are fixed, and the ports of `tev_top` keep the fixed split.
 | `tev_recovery` | 156 | 150 x 150 | +5.643 / 0 / 0 | +6.194 / 0 / 0 | +0.473 / +0.191 | 0 | signed off |
 | `tev_desc_store` | 3,864 | 1,200 x 640 | +2.446 / 0 / 0 after clock-tree synthesis | +4.849 / 0 / 0 after clock-tree synthesis | +0.198 / +0.193 after clock-tree synthesis | | missed after two attempts: global routing stopped on local overflow at 900 x 480 and at 1,200 x 640 (4,256 overflowing edges with 13.7 % of the routing resources used) |
 | `tev_mem_arb` | 22,239 | 3,380 x 1,980 | -0.028 / -0.028 / 1 after clock-tree synthesis | +3.818 / 0 / 0 after clock-tree synthesis | +0.223 / +0.164 after clock-tree synthesis | | second attempt in global routing at the time of this revision; the first (3,380 x 1,580) was stopped in global routing after 16 of its 30 iterations against overflow in the channel |
-| `tev_builder` | 9,393 | 589 x 589 | +2.248 / 0 / 0 after clock-tree synthesis | +6.013 / 0 / 0 after clock-tree synthesis | +0.199 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
+| `tev_builder` | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
 | `tev_ctrl` | 23,105 | 827 x 827 | +0.003 / 0 / 0 after clock-tree synthesis | +1.566 / 0 / 0 after clock-tree synthesis | +0.194 / +0.198 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
-| `tev_link_rx` | 5,900 | 463 x 463 | +1.938 / 0 / 0 after clock-tree synthesis | +4.236 / 0 / 0 after clock-tree synthesis | +0.220 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision |
+| `tev_link_rx` | 5,900 | 463 x 463 | +2.042 / 0 / 0 | +4.353 / 0 / 0 | +0.255 / +0.135 | 0 | signed off |
 | `tev_regs` | 16,149 | 800 x 800 | -0.012 / -0.022 / 2 after clock-tree synthesis (APB response to its port) | +1.055 / 0 / 0 after clock-tree synthesis | +0.191 / +0.200 after clock-tree synthesis | | detailed routing not finished at the time of this revision, with 13,039 violations after its first iteration |
 
 The signed-off units routed every net with no DRC violation. The port budget of
-`tev_page_alloc`, `tev_rdo`, `tev_trig_log` and `tev_recovery` was taken from the
-`make synth` netlist of the revision before the accept bus, with the ports of
-`tev_top` given 0.5 ns more, and that of `tev_pattern_lane` from this revision. On
-their ports the committed table is looser or at most 0.05 ns tighter
-(`tev_trig_log`, one input), which their worst slack covers. `tev_regs` and
+`tev_page_alloc`, `tev_rdo`, `tev_trig_log`, `tev_recovery` and `tev_builder` was
+taken from the `make synth` netlist of the revision before the accept bus, with the
+ports of `tev_top` given 0.5 ns more, and that of `tev_pattern_lane` and
+`tev_link_rx` from this revision. On their ports the committed table is looser or at
+most 0.05 ns tighter (`tev_trig_log`, one input; `tev_builder`, four ports by up to
+0.04 ns), which their worst slack covers. `tev_regs` and
 `tev_mem_arb` were also started with that earlier table; the two `tev_regs` paths
 that fail after clock-tree synthesis end at `apb_rsp`, a port of `tev_top`, whose
 budget the committed table relaxes by the 0.5 ns of that earlier table. `tev_ctrl`,
@@ -245,7 +246,7 @@ one mutant survives.
 | every mutant killed or proved equivalent, at most two waived | not shown: M098 survives its unit tests, and M123 and M159 were proved on `tev_pkg` before the accept bus changed it (Known issues) |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
-| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: five units of eleven sign off, `tev_desc_store` stops in global routing after two attempts, and five units had not finished routing (Layout) |
+| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: seven units of eleven sign off, `tev_desc_store` stops in global routing after two attempts, and three units had not finished routing (Layout) |
 
 ## Known issues
 
@@ -259,7 +260,7 @@ one mutant survives.
 | The eqy proofs of M123 and M159 (`tev_pkg`) ran on the package before the accept bus added its fields, and the rows outside the CI share that no run since reached (for example M077, proved by `mut/equiv.sh` alone) keep the verdicts of that revision. | `make mutants` runs every row and proof again; it was not run to the end on this revision. Two rows are waived (M078 and M119), which is the limit. |
 | `.ci/run` takes 117.1 core-minutes of CPU time against a limit of 100 (Build and test). | `make coverage` takes 65.7 and `make mutants-ci` 45.2. The mutant share builds the top-level testbench without optimization and runs `top_random_mix_1` and `top_snapshot` on it for the waived row M078 and for rows that survive their unit tests. The figure was taken on a loaded machine. |
 | The layout of `tev_desc_store` stops in global routing on local overflow, at two die sizes. | The overflow is local (13.7 % of the resources used in all), between the three 64 x 64 macros and the wide close and read buses. A macro placement with the buses' pins towards one channel, or fewer wires on the read bus, is the next step. Its timing after clock-tree synthesis is met. |
-| The layouts of `tev_mem_arb` (second attempt), `tev_builder`, `tev_ctrl`, `tev_link_rx` and `tev_regs` had not finished when this revision was committed. | Detailed routing takes over an hour a unit on the shared machine. Their figures after clock-tree synthesis are in the Layout table. `tev_regs` had 13,039 routing violations after its first detailed-routing iteration. |
+| The layouts of `tev_mem_arb` (second attempt), `tev_ctrl` and `tev_regs` had not finished when this revision was committed. | Detailed routing takes over an hour a unit on the shared machine. Their figures after clock-tree synthesis are in the Layout table. `tev_regs` had 13,039 routing violations after its first detailed-routing iteration. |
 | The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block. | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). The slack column of `syn/port_budget.txt` shows how much each port can lose. The budget must be written again when the RTL changes. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
