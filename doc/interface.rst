@@ -602,12 +602,17 @@ The entry of a message presented in cycle *n* is made in cycle *n+1*, so there i
 most one entry a cycle. A timeout found in cycle *n* (its age reaches the timeout,
 or a decision presented in cycle *n* times it out as an older event) waits from
 cycle *n+2*. In every cycle without a message entry, that is, a cycle after one in
-which no message was presented, one waiting timeout is entered if any waits. Any of
-the timeouts waiting in that cycle may be entered, so a timeout found later can be
-entered before one that has waited longer. The slot of an event whose timeout waits
-is not free until the entry is made. An entry is made in its cycle whether or not the
-log writes it, so a timeout entry that the frozen log does not write frees its slot
-just as a written one does.
+which no message was presented, one waiting timeout is entered if any waits. The
+waiting timeouts are entered in rotation over the slots. The entry goes to the first
+slot with a waiting timeout after the slot of the last timeout entry, counting
+upwards and wrapping from slot 7 to slot 0, so the slot of the last entry is taken
+again only when no other slot waits. After a reset or a run clear the rotation starts
+at slot 0, and the first timeout entry goes to the lowest waiting slot. So at most
+seven other timeout entries are made while a timeout waits, and it is entered in one
+of the first eight cycles without a message entry from cycle *n+2*. The slot of an
+event whose timeout waits is not free until the entry is made. An entry is made in
+its cycle whether or not the log writes it, so a timeout entry that the frozen log
+does not write frees its slot just as a written one does.
 
 A message entry carries the code, kind, event counter and bunch counter of the
 message. A timeout entry carries code 3 (L1_TIMEOUT) or 4 (L2_TIMEOUT), kind 0 and
