@@ -998,6 +998,18 @@ the record of a slot that stays free, and the record of a free slot is never rea
 slot whose timeout entry still waits is not allocatable, so the entry keeps its
 counters.
 
+Timeout entries are chosen by a ``tev_rr_arb`` over the slots. Its requests are the
+``report_wait`` flops, it advances with every timeout entry, and its eight mask flops
+are the only state added for the rotation. The grant depends on flops alone and the
+entry fields are AND-OR terms of the one-hot grant, so the choice stays off the
+message paths. The bound of the specification (Log entries) holds because, while
+slot s waits, every entry goes to the first waiting slot from the slot after the last
+entry up to s. Each entry for another slot therefore moves the last entry nearer to
+s, and at most seven slots lie in between. A slot entered on the way can time out
+again, but it then lies after s in the rotation. The assertions of ``tev_trig_rx``
+count the entries made for other slots while a slot waits and fail above seven, and
+``ctrl_timeout_rotation`` reaches seven for slot 7.
+
 ``tev_busy`` computes the claim of a link with ``claim_of_cap`` of the package,
 ceil((cap + 4) / 128) pages, because a section with data also holds its close line.
 At the default cap this is 9 pages a link and 108 an event, which is the reset value

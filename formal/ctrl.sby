@@ -17,7 +17,7 @@ cover: smtbmc yices
 
 [script]
 # The gated registers are read in their simulation form, an enable flop on clk.
-read_slang -U SYNTHESIS --ignore-assertions --ignore-timing tev_pkg.sv tev_gated_reg.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
+read_slang -U SYNTHESIS --ignore-assertions --ignore-timing tev_pkg.sv tev_gated_reg.sv tev_rr_arb.sv tev_trig_rx.sv tev_mec.sv tev_busy.sv tev_ctrl.sv fv_pkg.sv fv_ctrl_wrap.sv --top fv_ctrl_wrap
 read_slang tev_pkg.sv fv_pkg.sv fv_env.sv tev_ctrl_sva.sv tev_busy_sva.sv fv_ctrl.sv --top fv_ctrl
 hierarchy -top fv_ctrl
 proc
@@ -33,6 +33,7 @@ opt -fast
 [files]
 rtl/tev_pkg.sv
 rtl/common/tev_gated_reg.sv
+rtl/common/tev_rr_arb.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv

@@ -400,21 +400,40 @@ module tev_trig_rx #(
 
   // TIMEOUT ENTRIES
   // Every message taken makes a log entry. Timeout entries wait beside their slots
-  // and go out in cycles without a message, lowest slot first, so no queue can
-  // overflow.
-  logic  [NumSlots-1:0] report_is_l2;
-  logic  [NumSlots-1:0] report_wait_next;
-  logic  [NumSlots-1:0] report_send;
-  logic                 send_timeout;
-  slot_t                report_slot;
+  // and go out in cycles without a message, so no queue can overflow. They are
+  // taken in rotation from the slot after the last entry, so a slot waits through
+  // at most NumSlots-1 other entries. The arbiter requests are flops, which keeps
+  // the choice off the message paths.
+  logic     [NumSlots-1:0] report_is_l2;
+  logic     [NumSlots-1:0] report_wait_next;
+  logic     [NumSlots-1:0] report_grant;
+  logic     [NumSlots-1:0] report_send;
+  logic                    send_timeout;
+  logic                    report_l2;
+  evt_cnt_t                report_evt;
+  bc_cnt_t                 report_bc;
 
   assign send_timeout = !taken && (report_wait != '0);
-  assign report_slot  = lowest_slot(report_wait);
+
+  tev_rr_arb #(
+      .N(NumSlots)
+  ) u_report_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (report_wait),
+      .advance(send_timeout),
+      .grant  (report_grant)
+  );
+
+  assign report_send = send_timeout ? report_grant : '0;
+  assign report_l2   = (report_is_l2 & report_grant) != '0;
 
   always_comb begin
-    report_send = '0;
-    if (send_timeout) begin
-      report_send[report_slot] = 1'b1;
+    report_evt = '0;
+    report_bc  = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      report_evt = report_evt | (slot_evt[s] & {$bits(evt_cnt_t) {report_grant[s]}});
+      report_bc  = report_bc | (slot_bc[s] & {$bits(bc_cnt_t) {report_grant[s]}});
     end
   end
 
@@ -446,12 +465,12 @@ module tev_trig_rx #(
       log.bc   = msg.bc;
       log_msg  = msg;
     end else begin
-      log.code    = report_is_l2[report_slot] ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
+      log.code    = report_l2 ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
       log.kind    = TRIG_L0;
-      log.evt     = slot_evt[report_slot];
-      log.bc      = slot_bc[report_slot];
-      log_msg.evt = slot_evt[report_slot];
-      log_msg.bc  = slot_bc[report_slot];
+      log.evt     = report_evt;
+      log.bc      = report_bc;
+      log_msg.evt = report_evt;
+      log_msg.bc  = report_bc;
     end
   end
 
@@ -570,6 +589,24 @@ module tev_trig_rx #(
                      l1_due[s] == (slot_age[s] >= ctl.l1_timeout) &&
                      l2_due[s] == (slot_age[s] >= ctl.l2_timeout))
     else $error("tev_trig_rx: timeout flags of slot %0d disagree with its age", s);
+  end
+
+  // rotation bound of the timeout entries
+  for (genvar s = 0; s < NumSlots; s++) begin : gen_rotation_checks
+    int unsigned passed;  // entries of other slots while this one waits
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        passed <= 0;
+      end else if (!report_wait[s] || report_send[s]) begin
+        passed <= 0;
+      end else if (send_timeout) begin
+        passed <= passed + 1;
+      end
+    end
+
+    assert property (passed <= NumSlots - 1)
+    else $error("tev_trig_rx: timeout of slot %0d passed over by %0d entries", s, passed);
   end
 `endif
 

@@ -1,5 +1,6 @@
 rtl/tev_pkg.sv
 rtl/common/tev_gated_reg.sv
+rtl/common/tev_rr_arb.sv
 rtl/tev_trig_rx.sv
 rtl/tev_mec.sv
 rtl/tev_busy.sv

@@ -75,6 +75,7 @@ module tb_ctrl_model #(
   evt_cnt_t prev_evt;
   bunch_time_t now;
   logic [LogStampWidth-1:0] run_cycles;
+  int report_start;  // first slot of the search for the next timeout entry
   tev_evt_t events;
 
   // PORT REGISTER
@@ -195,6 +196,7 @@ module tb_ctrl_model #(
     prev_evt = '0;
     now = '0;
     run_cycles = '0;
+    report_start = 0;
     events = '0;
     p_valid = 0;
     p_msg = '0;
@@ -464,7 +466,8 @@ module tb_ctrl_model #(
       last_l0_taken = 0;
     end
 
-    // log entry: every message taken, else the lowest waiting timeout
+    // log entry: every message taken, else the first waiting timeout in rotation,
+    // searched upwards from the slot after the last timeout entry
     send_timeout = 0;
     report_slot = -1;
     report = '0;
@@ -477,7 +480,9 @@ module tb_ctrl_model #(
       report.bc   = p_msg.bc;
       report_msg  = p_msg;
     end else begin
-      for (int s = NumSlots - 1; s >= 0; s--) begin
+      for (int k = 0; k < NumSlots && report_slot < 0; k++) begin
+        int s;
+        s = (report_start + k) % NumSlots;
         if (slot[s].report_wait) report_slot = s;
       end
       if (report_slot >= 0) begin
@@ -566,7 +571,10 @@ module tb_ctrl_model #(
     end
 
     // timeout reports
-    if (send_timeout) slot[report_slot].report_wait = 0;
+    if (send_timeout) begin
+      slot[report_slot].report_wait = 0;
+      report_start = (report_slot + 1) % NumSlots;
+    end
     foreach (timeouts[i]) begin
       if (slot[timeouts[i]].report_wait) begin
         fail($sformatf("model: second timeout report waiting for slot %0d", timeouts[i]));
