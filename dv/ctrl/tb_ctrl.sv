@@ -1816,6 +1816,138 @@ module tb_ctrl;
     drain(4000);
   endtask
 
+  // TIMEOUT ENTRIES IN ROTATION
+  // Eight L0s fill slots 0 to 7, and every timeout waits behind a stream of orphan
+  // L1As. Then each of four rounds gives three cycles without a message entry and a
+  // burst of three L0s into the slots just entered, which time out again behind the
+  // orphans. The order below follows the rotation of the specification (Log
+  // entries): slot 7 is entered after the seven other slots, the most that the bound
+  // allows. Lowest slot first would enter slots 0 to 2 in every round and hold the
+  // other five back until the bursts stop.
+  localparam int RotationRounds = 4;
+  localparam int RotationBurst = 3;
+  localparam int RotationEvents = NumSlots + RotationRounds * RotationBurst;
+
+  // burst of an event, by its offset from the first event
+  function automatic int rotation_burst_of(int offset);
+    return offset < NumSlots ? 0 : 1 + (offset - NumSlots) / RotationBurst;
+  endfunction
+
+  task automatic rotation_spacer(input int messages, inout int orphans);
+    repeat (messages) begin
+      send(TRIG_L1A, evt_cnt_t'(24'hA00000 + orphans));
+      orphans++;
+    end
+  endtask
+
+  task automatic rotation_run(input string step, input int timeout, input evt_cnt_t base);
+    int order[$];
+    bit high_l2;  // the event of slot 7 is L1-accepted and reaches its L2 timeout
+    int spacer;
+    int orphans;
+    int first;
+    int round_start;
+    evt_cnt_t evt;
+    trig_log_t entries[$];
+
+    // events as offsets from base, entered in slots 0 to 7, 0 to 7 and 0 to 3
+    order = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 14, 17, 18, 19};
+    high_l2 = timeout > 0;
+    ctl.l1_timeout = bunch_time_t'(timeout);
+    ctl.l2_timeout = high_l2 ? bunch_time_t'(timeout + 2) : '0;
+    ctl.l1_win_min = '0;
+    ctl.l1_win_max = high_l2 ? bunch_time_t'(timeout - 1) : '0;
+    ctl.l2_win_min = '0;
+    ctl.l2_win_max = high_l2 ? bunch_time_t'(timeout + 1) : '0;
+    ctl.reaction_time = 1000;
+    pages_unused = 1;
+    reset_block();
+    fill();
+    first   = log_seen.size();
+    // every event of a burst times out before the spacer behind it ends
+    spacer  = 2 * int'(ctl.l2_timeout) + 4;
+    orphans = 0;
+
+    for (int k = 0; k < NumSlots; k++) send(TRIG_L0, base + evt_cnt_t'(k));
+    if (high_l2) begin
+      // times out the seven older events at once
+      send(TRIG_L1A, base + evt_cnt_t'(NumSlots - 1));
+      rotation_spacer(spacer - 1, orphans);
+    end else begin
+      rotation_spacer(spacer, orphans);
+    end
+    if (desc_rec[NumSlots-1].evt != base + evt_cnt_t'(NumSlots - 1)) begin
+      fail($sformatf("%s: event %0h not in slot %0d", step, base + NumSlots - 1, NumSlots - 1));
+    end
+
+    evt = base + evt_cnt_t'(NumSlots);
+    for (int round = 0; round < RotationRounds; round++) begin
+      // one free cycle for every slot the burst refills
+      idle(RotationBurst);
+      for (int k = 0; k < RotationBurst; k++) begin
+        send(TRIG_L0, evt);
+        evt++;
+      end
+      rotation_spacer(spacer, orphans);
+    end
+    drain(4000);
+
+    // every other entry is an L0, the L1A of slot 7 or an orphan
+    for (int i = first; i < log_seen.size(); i++) begin
+      if (log_seen[i].code == VIOL_L1_TIMEOUT || log_seen[i].code == VIOL_L2_TIMEOUT) begin
+        entries.push_back(log_seen[i]);
+      end else if (!(log_seen[i].code == VIOL_NONE ||
+                     (log_seen[i].code == VIOL_ORPHAN && log_seen[i].kind == TRIG_L1A &&
+                      log_seen[i].evt >= 24'hA00000))) begin
+        fail($sformatf("%s: entry %0d/%0h", step, log_seen[i].code, log_seen[i].evt));
+      end
+    end
+    if (entries.size() != RotationEvents) begin
+      fail($sformatf("%s: %0d timeout entries, expected %0d", step, entries.size(), RotationEvents
+           ));
+    end
+
+    for (int i = 0; i < RotationEvents; i++) begin
+      logic [3:0] code;
+      code = (high_l2 && order[i] == NumSlots - 1) ? VIOL_L2_TIMEOUT : VIOL_L1_TIMEOUT;
+      if (entries[i].evt != base + evt_cnt_t'(order[i]) || entries[i].code != code) begin
+        fail($sformatf(
+             "%s: timeout entry %0d is %0d/%0h, expected %0d/%0h",
+             step,
+             i,
+             entries[i].code,
+             entries[i].evt,
+             code,
+             base + order[i]
+             ));
+      end
+    end
+
+    // Each round's entries start at position RotationBurst times the round, so an event
+    // of burst b waits from position RotationBurst * b and is passed over by the
+    // entries in front of its own. Slot 7 of the first burst is passed over by seven.
+    for (int i = 0; i < RotationEvents; i++) begin
+      int offset;
+      offset = int'(entries[i].evt - base);
+      round_start = RotationBurst * rotation_burst_of(offset);
+      if (i - round_start > NumSlots - 1) begin
+        fail($sformatf(
+             "%s: event %0h passed over by %0d timeout entries",
+             step,
+             entries[i].evt,
+             i - round_start
+             ));
+      end
+    end
+    viol_log.delete();
+    viol_bunch.delete();
+  endtask
+
+  task automatic test_timeout_rotation();
+    rotation_run("timeout 4", 4, 24'h600);
+    rotation_run("timeout 0", 0, 24'h700);
+  endtask
+
   // PREVIOUS L0 OF THE SEQUENCE CHECK
   // A refused L0 is the previous L0; one dropped for its cluster is not.
   task automatic test_seq_prev();
@@ -2045,6 +2177,7 @@ module tb_ctrl;
       "same_cycle": test_same_cycle();
       "reaction_edge": test_reaction_edge();
       "log_timing": test_log_timing();
+      "timeout_rotation": test_timeout_rotation();
       "seq_prev": test_seq_prev();
       "random": test_random();
       "dead_link": test_dead_link();
