@@ -413,3 +413,52 @@ case of data loss.
        tail or one behind holds the accepted event from the second cycle after the
        accept); the wait assertion in
        ``tev_mec`` and the copy assertion in ``tev_top`` in every top-level test
+
+Unit layouts
+------------
+
+With ten of eleven units signed off on their own port budgets, the budgets and the
+one failing layout were read against the sign-off rule of the requirements. Two
+faults were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 28 28
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - checked by
+   * - R24
+     - The link's ``mem_wr`` must leave the link by 5.94 ns, and the arbiter's
+       ``wr_req`` arrives at 2.26 ns, so the arbiter may use 10.24 ns from its input.
+       The whole-block slack of that path is 4.68 ns and both budgets hold all of
+       it, so two units that each sign off can miss 80 MHz together by up to
+       4.68 ns. Every port of every unit was budgeted the same way.
+     - timing missed on silicon
+     - The slack of each path is shared among the units and wires that it crosses,
+       so that the budgets of its segments and the wire allowance add up to no more
+       than the period, also for a handshake that crosses three segments. The
+       assembled block is timed from timing models of the routed units with the
+       wire allowance on every net between units, and that run is the sign-off of
+       the block.
+     - ``make budget`` (the split table); ``make pnr-top`` at the slow and fast
+       corners, setup and hold
+   * - R25
+     - The memory arbiter decodes each link's bank from the page and line of the head
+       line, ranks the links by level, arbitrates and selects 64 bits of data and a
+       row 12 to 1, all in the cycle after the head of a line FIFO moves. The routed
+       unit misses setup by 0.521 ns on 25 endpoints after three attempts, with hold
+       repair cells on the shared select chain.
+     - timing missed
+     - The link presents the bank and write valid of its head line from registers,
+       computed for the next cycle with the head taken and kept and chosen by the
+       arbiter's ready. The arbiter compares the registered bank with its own
+       number. The macro inputs of the arbiter get the hold margin after global
+       routing that the descriptor store uses. No write moves by a cycle, so the
+       line FIFO bound of R18 stands.
+     - ``make pnr UNIT=tev_mem_arb``; the memory and link tests with the bank
+       assertions of ``tev_mem_arb`` and ``tev_link_store``; ``top_r18_one_word_end``,
+       ``top_r18_one_word_no_end`` and ``top_residue_worst`` with the overflow
+       assertions on; ``make pnr-top``
