@@ -480,10 +480,12 @@ counter, and its bunch and orbit counters must equal those of the L0.
 Event sequence
 ~~~~~~~~~~~~~~
 
-An L0 that is taken gets a slot and starts waiting for its L1 decision. An L1A moves
-it to the ordered event queue, where the links collect its data, and it then waits
-for its L2 decision. An L1R ends it. An L2A makes it a readout, an L2R a discard.
-Readouts and discards are executed strictly in queue order, which is L1A order.
+An L0 that is taken gets the lowest free slot (the slots are numbered 0 to 7, and a
+slot is free as given under Reserves and busy) and starts waiting for its L1
+decision. An L1A moves it to the ordered event queue, where the links collect its
+data, and it then waits for its L2 decision. An L1R ends it. An L2A makes it a
+readout, an L2R a discard. Readouts and discards are executed strictly in queue
+order, which is L1A order.
 
 Windows and timeouts are counted in bunches from the L0:
 
@@ -586,10 +588,15 @@ run clear or after ``RUN_EN`` rises is never an EVT_SEQUENCE violation.
 
 A decision is matched by its event counter, and its bunch and orbit counters are
 compared with the matched event only. A MISMATCH changes nothing, and older events
-do not time out because of it. An event times out in the first cycle in which its age
-in bunches reaches the timeout, and a decision presented in that cycle finds it
-timed out (an L1 decision is then an ORPHAN, an L2 decision a DUPLICATE). Windows
-include both limits. The link deadline is counted from the L1A (see Timeout).
+do not time out because of it. An event times out in the first cycle in which its
+age in bunches reaches the timeout, and a decision presented in that cycle finds it
+timed out (an L1 decision is then an ORPHAN, an L2 decision a DUPLICATE). An event
+can time out at a level only from the cycle in which it reaches that level, which is
+the cycle in which its L0 or its L1A is acted on. With ``L1_TIMEOUT`` at 0 an event
+therefore times out in the cycle after its L0 is presented, and an event whose age
+has reached ``L2_TIMEOUT`` in the cycle in which its L1A is acted on times out at L2
+in that cycle. Windows include both limits. The link deadline is counted from the
+L1A (see Timeout).
 
 An L0 that is refused or dropped has no event. Its later decisions are orphans and
 its link data is stray. A halt holds ``busy`` with cause *halt* until software
@@ -602,12 +609,16 @@ The entry of a message presented in cycle *n* is made in cycle *n+1*, so there i
 most one entry a cycle. A timeout found in cycle *n* (its age reaches the timeout,
 or a decision presented in cycle *n* times it out as an older event) waits from
 cycle *n+2*. In every cycle without a message entry, that is, a cycle after one in
-which no message was presented, one waiting timeout is entered if any waits. Any of
-the timeouts waiting in that cycle may be entered, so a timeout found later can be
-entered before one that has waited longer. The slot of an event whose timeout waits
-is not free until the entry is made. An entry is made in its cycle whether or not the
-log writes it, so a timeout entry that the frozen log does not write frees its slot
-just as a written one does.
+which no message was presented, one waiting timeout is entered if any waits. The
+waiting timeouts are entered in rotation over the slots. Each entry is made for the
+first slot above the slot of the last timeout entry whose timeout waits, wrapping
+from slot 7 to slot 0. After a reset or a run clear the rotation starts at slot 0,
+and the first entry is made for the lowest waiting slot. While a timeout waits, at
+most seven other timeout entries are made, so it is entered by the eighth cycle
+without a message entry after it starts waiting. The slot of an event whose timeout
+waits is not free until the entry is made. An entry is made in its cycle whether or
+not the log writes it, so a timeout entry that the frozen log does not write frees
+its slot just as a written one does.
 
 A message entry carries the code, kind, event counter and bunch counter of the
 message. A timeout entry carries code 3 (L1_TIMEOUT) or 4 (L2_TIMEOUT), kind 0 and
