@@ -212,6 +212,8 @@ module tb_top;
         "fragments compared %0d, aborted %0d, L0 taken %0d refused %0d, cycles %0d, busy outside its bounds %0d",
         u_scoreboard.compared, u_scoreboard.aborted, u_model.l0_taken, u_model.l0_refused, cycle,
         u_model.busy_errors);
+    $display("timeout entries %0d, made while others waited %0d, in an order left open %0d",
+             u_ref_log.timeout_entries, u_ref_log.rotation_entries, u_ref_log.unsure_entries);
     if (reason == "") begin
       $display("PASS %s", print_name);
       $finish;

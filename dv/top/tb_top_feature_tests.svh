@@ -975,6 +975,25 @@ task automatic check_first_violation(string when);
   end
 endtask
 
+function automatic string entry_name(int index);
+  if (u_ref_log.entries[index].kind == 3'd0 && u_ref_log.entries[index].id >= 0)
+    return $sformatf("timeout %0d of evt %06h in slot %0d, waiting from model cycle %0d",
+                     u_ref_log.entries[index].code, u_ref_log.entries[index].evt,
+                     u_ref_log.entries[index].slot, u_ref_log.entries[index].ready_cycle);
+  return $sformatf("message kind %0d code %0d evt %06h", u_ref_log.entries[index].kind,
+                   u_ref_log.entries[index].code, u_ref_log.entries[index].evt);
+endfunction
+
+// While a timeout waits, at most seven other timeout entries are made
+task automatic check_wait_bound(string when);
+  int longest;
+  int others;
+  u_ref_log.longest_wait(longest, others);
+  check(others <= u_ref_log.WaitEntriesLast, $sformatf(
+        "%s: %0d timeout entries while the %s waited, at most %0d allowed", when, others,
+        longest >= 0 ? entry_name(longest) : "", u_ref_log.WaitEntriesLast));
+endtask
+
 // Reads the rows written so far (up to 256), oldest first, and checks each against
 // the model's entry for that row.
 task automatic check_ring(string when);
@@ -1020,11 +1039,14 @@ task automatic check_ring(string when);
     end
     if (index != u_ref_log.written[count-age]) begin
       fail($sformatf(
-           "log row %0d %s holds entry %0d, model %0d",
+           "log row %0d %s holds entry %0d (%s) in model cycle %0d, the model enters %0d (%s)",
            row,
            when,
            index,
-           u_ref_log.written[count-age]
+           entry_name(index),
+           u_ref_log.entries[u_ref_log.written[count-age]].cycle,
+           u_ref_log.written[count-age],
+           entry_name(u_ref_log.written[count-age])
            ));
       return;
     end
@@ -1035,6 +1057,7 @@ task automatic check_ring(string when);
     check(previous == u_ref_log.written[count-1], $sformatf(
           "newest log row %s holds entry %0d, model %0d", when, previous, u_ref_log.written[count-1]
           ));
+  check_wait_bound({"log rows ", when});
 endtask
 
 function automatic l0_fields_t spare_fields(evt_cnt_t evt);

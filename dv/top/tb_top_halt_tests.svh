@@ -8,7 +8,9 @@
 // message entry falls between the two timeout entries and the second of them comes
 // two cycles after the first. If the halting timeout is entered first, the second one
 // is then frozen out. The spare takes a slot ahead of the older event and is rejected
-// before the younger L0, to give the younger event another slot in the second round.
+// before the younger L0, to give the younger event the lower slot. With the rotation
+// starting from the slot of the last entry, the older event is entered first in the
+// rounds without the spare and the younger one in the rounds with it.
 localparam int unsigned HaltL1Timeout = 100;
 localparam int unsigned HaltL2Timeout = 200;
 localparam int unsigned HaltLinkTimeout = 150;
@@ -86,7 +88,6 @@ task automatic halt_pair(bit younger_low, bit fillers, output halt_pair_t pair);
                   fillers ? 2 : 1));
 endtask
 
-// Which of the pair the design entered first is known once the first violation is read
 function automatic string halt_order(halt_pair_t pair);
   return $sformatf(
       "evt %06h (code %0d) in cycle %0d, then evt %06h (code %0d) in cycle %0d%s",
@@ -130,10 +131,13 @@ endtask
 task automatic test_timeout_halt_split(viol_code_e halting_code);
   halt_pair_t pair;
   string when;
+  int halting_first;
+  halting_first = 0;
   halt_setup(16'h1 << halting_code);
   for (int round = 0; round < 4; round++) begin
     when = $sformatf("in round %0d", round);
     halt_pair(round % 2 == 1, round < 2, pair);
+    if (u_ref_log.halting(u_ref_log.entries[pair.first].code)) halting_first++;
     halt_round_checks(pair, round < 2, when);
     request_write(RegCmd, 32'h1 << CmdHaltClear, 0, "HALT_CLEAR");
     repeat (30) @(posedge clk);
@@ -142,21 +146,25 @@ task automatic test_timeout_halt_split(viol_code_e halting_code);
   end
   check_log_status("at the end");
   check_counters();
-  $display("HALT SPLIT: the design entered %0d pair(s) in the other order than the model",
-           u_ref_log.follows_halting);
-  check(u_ref_log.follows_halting > 0,
-        "stimulus: the design entered every pair in the model's order, so the other halt was never followed");
+  check(halting_first == 2, $sformatf(
+        "stimulus: the halting timeout is entered first in %0d of 4 rounds, planned 2",
+        halting_first));
+  check(u_ref_log.unsure_entries == 0, $sformatf(
+        "model check: the order of %0d timeout entries is left open", u_ref_log.unsure_entries));
 endtask
 
-// No halt. The first violation is read ahead of the rows in each round, so a design
-// that entered the other timeout first is followed from the first-violation registers.
+// No halt. The first violation is read ahead of the rows in each round, and the
+// rotation makes it the L2 timeout in the first round and the L1 timeout in the second.
 task automatic test_timeout_first_alternative();
   halt_pair_t pair;
   string when;
+  int l1_first;
+  l1_first = 0;
   halt_setup(16'h0);
   for (int round = 0; round < 2; round++) begin
     when = $sformatf("in round %0d", round);
     halt_pair(round % 2 == 1, 0, pair);
+    if (u_ref_log.entries[pair.first].code == 4'(VIOL_L1_TIMEOUT)) l1_first++;
     check_first_violation(when);
     check(u_ref_log.first_index == pair.first, $sformatf(
           "model check %s: the first violation is not the timeout entered first", when));
@@ -169,8 +177,10 @@ task automatic test_timeout_first_alternative();
   end
   check_first_violation("at the end");
   check_counters();
-  check(u_ref_log.first_follows > 0,
-        "stimulus: the design's first violation was the model's first choice in every round");
+  check(l1_first == 1, $sformatf(
+        "stimulus: the L1 timeout is entered first in %0d of 2 rounds, planned 1", l1_first));
+  check(u_ref_log.unsure_entries == 0, $sformatf(
+        "model check: the order of %0d timeout entries is left open", u_ref_log.unsure_entries));
 endtask
 
 // DISPATCH

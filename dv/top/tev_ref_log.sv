@@ -16,6 +16,8 @@ module tev_ref_log
 
   localparam int unsigned QueueDepth = 2;
   localparam int unsigned Rows = 256;
+  localparam int Slots = 8;
+  localparam int WaitEntriesLast = 7;  // other timeout entries while one waits
   localparam logic [15:0] RowBase = 16'h2000;
   localparam logic [15:0] RowEnd = 16'h2800;
 
@@ -32,6 +34,9 @@ module tev_ref_log
     longint      ready_cycle;  // a timeout report waits until this model cycle
     bit          frozen;       // arrives while the log is frozen
     int          id;           // model event of a timeout report
+    int          slot;         // the model's slot of its event, -1 for a message
+    logic [7:0]  slots;        // every slot its event may hold
+    bit          order_sure;   // the rotation gives this timeout whatever the slots in doubt
   } entry_t;
 
   // ENTRIES
@@ -48,7 +53,24 @@ module tev_ref_log
   entry_t first;
   int first_index;  // its entry
 
+  // ROTATION OF THE TIMEOUT ENTRIES
+  // The entry goes to the first waiting slot above the slot of the last timeout entry.
+  // Where the slots of the events or of the last entry are in doubt, more than one
+  // waiting timeout may be the one entered. The order is then open: from that entry on,
+  // the design may have entered any timeout that was ready, until none of the timeouts
+  // ready at an open entry waits any longer, and its choice is followed once a log row
+  // or the first violation shows it.
+  int rotation_pointer;  // slot of the last timeout entry, 7 after a reset or run clear
+  logic [7:0] rotation_slots;  // every slot it may be
+  bit open_order;
+  int open_members[$];  // timeouts ready at an open entry
+  logic [7:0] open_slots;  // every slot they may hold
+  int unsure_entries;  // timeout entries whose order the slots leave open
+  int timeout_entries;
+  int rotation_entries;  // timeout entries made while another timeout waited
+
   // TIMEOUTS ENTERED WHILE OTHERS WAITED
+  // Only entries whose order is open, for the spread of the busy bounds.
   typedef struct {
     int id;
     logic [3:0] code;
@@ -143,7 +165,10 @@ module tev_ref_log
         run_cycles: run_count,
         ready_cycle: tb_top.u_model.cycle,
         frozen: tb_top.u_model.halted,
-        id: -1
+        id: -1,
+        slot: -1,
+        slots: '0,
+        order_sure: 1
     };
   endtask
 
@@ -153,15 +178,117 @@ module tev_ref_log
 
   // A timeout found in cycle n waits from n + 2
   task automatic report_timeout(viol_code_e code, int id, evt_cnt_t evt, bc_cnt_t bc,
-                                longint ready);
+                                longint ready, int slot, logic [7:0] slots);
     timeouts.push_back('{code: code, kind: 3'd0, evt: evt, bc: bc, orbit: '0, classes: '0,
                        cluster: '0, cycle: tb_top.u_model.cycle, run_cycles: run_count,
-                       ready_cycle: ready, frozen: tb_top.u_model.halted, id: id});
+                       ready_cycle: ready, frozen: tb_top.u_model.halted, id: id, slot: slot,
+                       slots: slots, order_sure: 1});
   endtask
 
   // Called in cycle A + 6 of a run clear, before its entry
   task automatic run_clear_done();
     run_count = 0;
+  endtask
+
+  task automatic rotation_restart();
+    rotation_pointer = Slots - 1;
+    rotation_slots   = 8'h80;
+  endtask
+
+  // 0 for the slot above the pointer, up to 7 for the pointer's own slot
+  function automatic int rotation_distance(int pointer, int slot);
+    return (slot - pointer - 1 + 2 * Slots) % Slots;
+  endfunction
+
+  // Whether ready timeout candidate can be the one entered: for some slot of the last
+  // entry and some slot of its event, no other ready timeout surely comes first
+  function automatic bit may_come_first(int candidate, int ready);
+    bit first;
+    bit ahead;
+    for (int pointer = 0; pointer < Slots; pointer++) begin
+      if (!rotation_slots[pointer]) continue;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (!timeouts[candidate].slots[slot]) continue;
+        first = 1;
+        for (int other = 0; other < ready && first; other++) begin
+          if (other == candidate) continue;
+          ahead = 1;
+          for (int held = 0; held < Slots; held++) begin
+            if (timeouts[other].slots[held] &&
+                rotation_distance(pointer, held) >= rotation_distance(pointer, slot))
+              ahead = 0;
+          end
+          if (ahead) first = 0;
+        end
+        if (first) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int ready_count();
+    int ready;
+    ready = 0;
+    while (ready < timeouts.size() && timeouts[ready].ready_cycle <= tb_top.u_model.cycle)
+      ready++;
+    return ready;
+  endfunction
+
+  // The ready timeout that the rotation enters with the model's slots, and every one it
+  // can enter with the slots in doubt
+  task automatic rotation_choice(output int chosen, output int choices[$]);
+    int ready;
+    int best;
+    ready = ready_count();
+    chosen = 0;
+    best = Slots;
+    for (int index = 0; index < ready; index++) begin
+      if (rotation_distance(rotation_pointer, timeouts[index].slot) < best) begin
+        best   = rotation_distance(rotation_pointer, timeouts[index].slot);
+        chosen = index;
+      end
+    end
+    choices = {chosen};
+    for (int index = 0; index < ready; index++) begin
+      if (index != chosen && may_come_first(index, ready)) choices.push_back(index);
+    end
+  endtask
+
+  // The order is known again once no timeout that was ready at an open entry waits,
+  // because both orders have then entered the same timeouts. The slot of the last entry
+  // stays in doubt until a sure entry.
+  task automatic open_close();
+    bit waiting;
+    waiting = 0;
+    foreach (open_members[index]) begin
+      foreach (timeouts[other]) if (timeouts[other].id == open_members[index]) waiting = 1;
+    end
+    if (!waiting) begin
+      open_order = 0;
+      open_members.delete();
+      open_slots = '0;
+    end
+    tb_top.u_model.order_open_slots = open_slots;
+  endtask
+
+  // Entry of the timeout whose wait was longest in timeout entries, and how many
+  // timeout entries were made while it waited
+  task automatic longest_wait(output int longest, output int others);
+    int count;
+    longest = -1;
+    others  = 0;
+    foreach (entries[index]) begin
+      if (entries[index].kind != 3'd0 || entries[index].id < 0) continue;
+      count = 0;
+      for (int other = index - 1; other >= 0; other--) begin
+        if (entries[other].cycle < entries[index].ready_cycle) break;
+        if (entries[other].kind == 3'd0 && entries[other].id >= 0) count++;
+      end
+      if (longest < 0 || count > others) begin
+        longest = index;
+        others  = count;
+      end
+    end
   endtask
 
   task automatic clear();
@@ -175,23 +302,48 @@ module tev_ref_log
     return code != 4'h0 && tb_top.u_model.halt_mask[code];
   endfunction
 
-  // One entry a cycle: the message, else the oldest timeout report
+  // One entry a cycle: the message, else the timeout that the rotation gives
   task automatic cycle_end();
     entry_t entry;
     bit     made;
     bit     read;
     int     drops_before;
+    int     chosen;
+    int     choices[$];
+    int     ready;
+    bit     member;
     made = 0;
     if (message_open) begin
       entry = message_entry;
       made  = 1;
     end else if (timeouts.size() > 0 && timeouts[0].ready_cycle <= tb_top.u_model.cycle) begin
-      entry = timeouts.pop_front();
+      rotation_choice(chosen, choices);
+      ready = ready_count();
+      timeout_entries++;
+      if (ready > 1) rotation_entries++;
+      if (choices.size() > 1) open_order = 1;
+      if (open_order) begin
+        for (int index = 0; index < ready; index++) begin
+          member = 0;
+          foreach (open_members[other]) if (open_members[other] == timeouts[index].id) member = 1;
+          if (!member) open_members.push_back(timeouts[index].id);
+          open_slots |= timeouts[index].slots;
+        end
+      end
+      entry = timeouts[chosen];
+      timeouts.delete(chosen);
       entry.cycle = tb_top.u_model.cycle;
       entry.run_cycles = run_count;
+      entry.order_sure = !open_order;
       made = 1;
-      entered.push_back('{id: entry.id, code: entry.code, cycle: entry.cycle,
-                        ready: entry.ready_cycle, slot: slot_of_timeout(entry.id, entry.code)});
+      rotation_pointer = entry.slot;
+      rotation_slots = open_order ? open_slots : entry.slots;
+      if (open_order) begin
+        unsure_entries++;
+        entered.push_back('{id: entry.id, code: entry.code, cycle: entry.cycle,
+                          ready: entry.ready_cycle, slot: slot_of_timeout(entry.id, entry.code)});
+        open_close();
+      end
       tb_top.u_model.timeout_entered(viol_code_e'(entry.code), entry.id, entry.evt);
     end
     message_open = 0;
@@ -231,7 +383,7 @@ module tev_ref_log
       return;
     end
     if (!halted_before[0]) begin
-      halt_by_timeout = made && entry.kind == 3'd0 && entry.id >= 0;
+      halt_by_timeout = made && entry.kind == 3'd0 && entry.id >= 0 && !entry.order_sure;
       halt_entries.delete();
     end else if (made && entry.id < 0 && halting(entry.code)) begin
       halt_by_timeout = 0;
@@ -289,9 +441,9 @@ module tev_ref_log
   endfunction
 
   // ORDER OF TIMEOUTS THAT WAIT TOGETHER
-  // The model enters them in the order found, and the design may take any of those
-  // waiting in each cycle with no message entry. An entry frees the slot of its event
-  // if nothing else holds it. The claim of an L1 timeout does not depend on the entry.
+  // Where the rotation leaves the order open, the design may enter any of the timeouts
+  // that the slots in doubt allow. An entry frees the slot of its event if nothing else
+  // holds it. The claim of an L1 timeout does not depend on the entry.
   function automatic int slot_of_timeout(int id, logic [3:0] code);
     return code == 4'(VIOL_L1_TIMEOUT) || !tb_top.u_model.events.exists(id) ? 1 : 0;
   endfunction
@@ -504,16 +656,19 @@ module tev_ref_log
   endfunction
 
   // The design entered the timeout of entry actual where the model has entry position.
-  // That is allowed if actual came later and was waiting by then. The model then holds
-  // the design's order, and if the two differ in halting, the halt of that order.
+  // That is allowed if the order was open at position and actual was ready by then.
+  // The model then holds the design's order, and if the two differ in halting, the
+  // halt of that order.
   function automatic bit follow(int position, int actual);
     entry_t moved;
     entry_t kept;
+    int last;
     if (position == actual) return 1;
     if (actual < position || actual >= entries.size()) return 0;
     if (entries[position].kind != 3'd0 || entries[actual].kind != 3'd0) return 0;
     if (entries[position].id < 0 || entries[actual].id < 0) return 0;
     if (entries[actual].ready_cycle > entries[position].cycle) return 0;
+    if (entries[position].order_sure) return 0;
     kept = entries[position];
     moved = entries[actual];
     entries[actual].code = entries[position].code;
@@ -521,11 +676,21 @@ module tev_ref_log
     entries[actual].bc = entries[position].bc;
     entries[actual].id = entries[position].id;
     entries[actual].ready_cycle = entries[position].ready_cycle;
+    entries[actual].slot = entries[position].slot;
+    entries[actual].slots = entries[position].slots;
     entries[position].code = moved.code;
     entries[position].evt = moved.evt;
     entries[position].bc = moved.bc;
     entries[position].id = moved.id;
     entries[position].ready_cycle = moved.ready_cycle;
+    entries[position].slot = moved.slot;
+    entries[position].slots = moved.slots;
+    last = entries.size() - 1;
+    while (last >= 0 && !(entries[last].kind == 3'd0 && entries[last].id >= 0)) last--;
+    if (last == position || last == actual) begin
+      rotation_pointer = entries[last].slot;
+      rotation_slots |= entries[last].slots;
+    end
     if (halting(kept.code) != halting(moved.code)) begin
       if (!rehalt(position, actual)) begin
         entries[position] = kept;
@@ -589,6 +754,10 @@ module tev_ref_log
       halt_by_timeout = 0;
       halt_fall = -1;
       history.delete();
+      open_order = 0;
+      open_members.delete();
+      open_slots = '0;
+      rotation_restart();
       dropped_full = 0;
       frozen_out = 0;
       reads = 0;
@@ -623,7 +792,13 @@ module tev_ref_log
     follows_halting = 0;
     errors = 0;
     first_follows = 0;
+    unsure_entries = 0;
+    timeout_entries = 0;
+    rotation_entries = 0;
+    open_order = 0;
+    open_slots = '0;
     clears = 0;
+    rotation_restart();
     halt_fall = -1;
     halt_by_timeout = 0;
     overflow = 0;

@@ -253,6 +253,18 @@ module tev_ref_model
   logic [4:0] irq_status;
   logic [4:0] irq_set_now;
 
+  // SLOTS
+  // An L0 gets the lowest free slot. A slot that the builder returns is free somewhere
+  // in its return window, so an L0 taken while a lower slot may be back or not can hold
+  // either, and the model keeps every slot that an event may hold. The rotation of the
+  // timeout entries runs over these slots.
+  localparam int SlotFree = 0;
+  localparam int SlotMaybe = 1;
+  localparam int SlotHeld = 2;
+  int event_slot[int];  // the model's slot of an event that holds one, by id
+  logic [NumSlots-1:0] event_slots[int];  // every slot the event may hold
+  logic [NumSlots-1:0] order_open_slots;  // slots of timeouts while their order is open
+
   // RESOURCES
   int idle_free_pages;
   int free_pages;
@@ -611,6 +623,7 @@ module tev_ref_model
     timeout_claim.delete();
     timeout_claim_at.delete();
     slot_deferred.delete();
+    clear_slots();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -1533,10 +1546,82 @@ module tev_ref_model
     in_flight--;
   endtask
 
+  // SLOT OF AN L0
+  task automatic clear_slots();
+    event_slot.delete();
+    event_slots.delete();
+    order_open_slots = '0;
+  endtask
+
+  // Whether an event still holds its slot after cycle at
+  function automatic int slot_hold(int id, longint at);
+    int index;
+    if (timeout_claim.exists(id)) return SlotHeld;
+    index = window_of(id);
+    if (index < 0) return events.exists(id) ? SlotHeld : SlotFree;
+    if (windows[index].slot_late >= 0 && windows[index].slot_late <= at) return SlotFree;
+    if (windows[index].slot_early >= 0 && windows[index].slot_early <= at) return SlotMaybe;
+    return SlotHeld;
+  endfunction
+
+  function automatic int slot_state(int slot, longint at);
+    bit maybe;
+    int hold;
+    if (order_open_slots[slot]) return SlotMaybe;
+    maybe = 0;
+    foreach (event_slots[id]) begin
+      if (!event_slots[id][slot]) continue;
+      hold = slot_hold(id, at);
+      if (hold == SlotHeld && $onehot(event_slots[id])) return SlotHeld;
+      if (hold != SlotFree) maybe = 1;
+    end
+    return maybe ? SlotMaybe : SlotFree;
+  endfunction
+
+  // Against the counts after the cycle before this one, like the decision of the L0.
+  // With no slot surely free the event can hold any slot that may be free.
+  task automatic take_slot(int id);
+    logic [NumSlots-1:0] maybe;
+    int chosen;
+    int state;
+    int gone[$];
+    foreach (event_slots[other]) if (slot_hold(other, cycle - 1) == SlotFree) gone.push_back(other);
+    foreach (gone[index]) begin
+      event_slot.delete(gone[index]);
+      event_slots.delete(gone[index]);
+    end
+    chosen = -1;
+    maybe  = '0;
+    for (int slot = 0; slot < int'(NumSlots) && chosen < 0; slot++) begin
+      state = slot_state(slot, cycle - 1);
+      if (state == SlotFree) chosen = slot;
+      else if (state == SlotMaybe) maybe[slot] = 1'b1;
+    end
+    if (chosen < 0) begin
+      for (int slot = int'(NumSlots) - 1; slot >= 0; slot--) if (maybe[slot]) chosen = slot;
+      if (chosen < 0) begin
+        $display("MODEL-INTERNAL cycle %0d: an L0 is taken with every slot held", cycle);
+        chosen = 0;
+        maybe  = '1;
+      end
+    end
+    event_slot[id]  = chosen;
+    event_slots[id] = maybe | NumSlots'(1) << chosen;
+    if (debug)
+      $display("MODEL cycle %0d: evt %06h gets slot %0d (may hold %b)", cycle, events[id].evt,
+               chosen, event_slots[id]);
+  endtask
+
   // A timeout counts, halts and frees its slot only when its log entry is made. An L1
   // timeout found in cycle f ends its event at L1 in f + 1 whenever it is entered.
   task automatic timeout_found(viol_code_e code, int id, longint found);
-    tb_top.u_ref_log.report_timeout(code, id, events[id].evt, events[id].bc, found + 2);
+    if (!event_slot.exists(id)) begin
+      $display("MODEL-INTERNAL cycle %0d: timeout of %0d without a slot", cycle, id);
+      event_slot[id]  = 0;
+      event_slots[id] = '1;
+    end
+    tb_top.u_ref_log.report_timeout(code, id, events[id].evt, events[id].bc, found + 2,
+                                    event_slot[id], event_slots[id]);
     if (debug)
       $display("MODEL cycle %0d: timeout %0d of evt %06h found", cycle, code, events[id].evt);
     if (code == VIOL_L1_TIMEOUT) begin
@@ -1685,6 +1770,7 @@ module tev_ref_model
       events[id].cap[link] = held_before.cap[link];
       if (mask[link]) events[id].claim[link] = 5'(claim_pages(held_before.cap[link]));
     end
+    take_slot(id);
     claim_out += claim;
     in_flight++;
     l0_taken++;
@@ -2192,6 +2278,7 @@ module tev_ref_model
     timeout_claim.delete();
     timeout_claim_at.delete();
     slot_deferred.delete();
+    clear_slots();
     order.delete();
     builder_queue.delete();
     issue_queue.delete();
@@ -2464,6 +2551,8 @@ module tev_ref_model
     capture_held();
     // the log time stamp counts from A + 6 of a run clear, when the units leave reset
     if (request == RqRunClear && cycle == request_start + 6) tb_top.u_ref_log.run_clear_done();
+    // and the rotation of the timeout entries starts again with the units' reset
+    if (request == RqRunClear && cycle == request_start + 3) tb_top.u_ref_log.rotation_restart();
     irq_set_now = '0;
     halt_now = 0;
     write_access = apb_req.psel && apb_req.penable && apb_setup_before && apb_req.pwrite;
