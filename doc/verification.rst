@@ -164,11 +164,16 @@ The model follows these decisions of the specification exactly, with no range:
   kept;
 * the age of an event counts the ``bc_strobe`` cycles from the cycle of its L0 up to
   the cycle before the one at hand, for the windows and for the timeouts alike;
-* an event times out in the first cycle in which its age reaches the timeout, and
-  the timeout waits for its log entry, which comes in the first cycle from two cycles
-  later that has no message entry. Its violation is counted and can halt the run in
-  the cycle of the entry, and its slot is free only after that cycle. The claim of
-  an L1 timeout comes back one cycle after its slot;
+* an event times out in the first cycle in which its age reaches the timeout, but
+  not before the cycle in which its L0 or L1A is acted on, so a zero timeout is found
+  in that cycle. The timeout waits for its log entry from two cycles later. Its
+  violation is counted and can halt the run in the cycle of the entry, and its slot
+  is free only after that cycle. The claim of an L1 timeout found in cycle f comes
+  back after cycle f + 2, whenever it is entered;
+* an L0 gets the lowest free slot, and the waiting timeouts are entered one in each
+  cycle without a message entry, in rotation over the slots from the slot above that
+  of the last timeout entry. The model resets the rotation to start at slot 0 on
+  ``rst_n`` and in cycle A + 3 of a run clear, when the units are held in reset;
 * a header whose check waits for the closes in front of its event holds the words
   after its second header word, and the check opens in the first cycle without such
   a close to come. A HEADER, a fifth payload word to be stored or an eighth word
@@ -179,6 +184,97 @@ The model follows these decisions of the specification exactly, with no range:
   and the closes of events outside the mask resume, one a cycle, in the cycle after
   the reset ends in the model, which is where a test saw it end or its latest
   cycle.
+
+Timeout entries
+~~~~~~~~~~~~~~~
+
+The waiting timeouts are entered in rotation over the slots (Log entries), and an L0
+gets the lowest free slot (Event sequence). The model keeps the slot of every event
+and of every waiting timeout, and the slot of the last timeout entry. In each cycle
+without a message entry it enters the waiting timeout of the first slot above that
+one. Every log row and the first-violation registers are checked against that
+order, and ``check_ring`` also fails if a timeout waited through more than seven
+other timeout entries. The slot and page counts, ``busy``, the halt and the
+dead-time counters follow from the order exactly.
+
+A slot is known exactly unless its L0 is taken while a lower slot is inside its
+return window, where the builder may or may not have returned the slot of a readout
+or discard (Return timing). The model then gives the event the lowest slot that is
+surely free and keeps every slot the event may hold, and the slot of the last entry
+can be in doubt in the same way. When these slots leave more than one waiting
+timeout that the rotation could enter, the model enters the one that its own slots
+give, and the order is open from that entry on. Until none of the timeouts that were
+ready at an open entry waits any longer, every timeout entry is open, because the
+design may have entered another of them and still holds the one the model entered.
+Only open entries keep bounds in place of exact values:
+
+* the free slots of the busy bounds are widened for every waiting timeout that could
+  have been entered in place of an open entry, and the slots of all these timeouts
+  count as in doubt for later L0s while the order is open;
+* when their codes differ in ``HALT_MASK``, the halt cause is in the upper bound of
+  ``busy`` once a waiting timeout that halts could have been entered in place of an
+  open entry, and it is left out of the lower bound while every timeout entry since
+  the model's halt could have been one that does not halt;
+* when a log row or the first-violation registers show that the design entered
+  another timeout that was ready at an open entry, the model follows that order. The
+  log model keeps the last 65,536 cycles with the ring state before each. It moves
+  the halt to the cycle of the design's order, sets the freeze of the entries after
+  it again and replays the ring writes and drops from the first entry that changed.
+  It then checks ``busy`` of the cycles in between against that halt and narrows
+  ``DT_HALT`` and ``DT_TOTAL`` to it. It refuses to follow, and the test fails, if a
+  halt clear or a counter clear falls between the two entries or the cycles are no
+  longer kept.
+
+A row that holds another timeout than the rotation gives fails the test wherever the
+entry is not open. The directed timeout tests check that they made no open entry, and
+``top_timeout_rotation_doubt`` makes one on purpose. It holds a fragment of 20
+payload words on the stream with ``rdo_ready`` low, so that its slot 0 may be back at
+any time, takes two L0s that may hold slot 0 or the next one up, and times both out
+in one cycle by an L1 reject of a third event. Both of their entries are open, and
+the test checks the rows, the first violation and the counters after the fragment.
+
+The log time stamps are checked exactly against the model's count of the cycles with
+``RUN_EN`` set before the cycle of the entry, counted from the first cycle after
+reset or from cycle A + 6 of the last run clear (``top_log_run_clear``). The
+specification fixes the cycle of every entry, and with the rotation that of every
+timeout entry too, so the stamp has no range.
+
+``top_timeout_same_cycle`` makes two pairs of timeouts fall in one cycle, with claims
+and reserves set so that ``busy`` shows their order. The rotation enters the first
+pair from slot 0, and in the second pair the older event in slot 0 ahead of the
+younger one found with it, because the last entry was that of slot 1.
+
+``top_timeout_halt_split_1`` and ``top_timeout_halt_split_2`` set ``HALT_MASK`` to
+L1_TIMEOUT and to L2_TIMEOUT. In each of four rounds an L1-accepted event reaches its
+L2 timeout in the cycle in which a younger event reaches its L1 timeout. In two rounds
+L0s of one link in every other cycle put one message entry between the two timeout
+entries, so the second timeout is frozen out when the halting one comes first, and
+in the other two the entries are back to back. The younger event gets a lower slot
+than the older one in every second round, by a spare event rejected before its L0.
+The pair holds slots 0 and 1, and the last timeout entry before each round is that of
+slot 1 (or none, after reset), so the rotation enters the event in slot 0 first. That
+is the younger event in the rounds with the spare and the older one in the others.
+Each round reads the first violation before the rows, then checks ``LOG_STATUS``,
+``LOG_DROPS``, the rows, ``STATUS.HALTED`` and the counters, and ends with a halt
+clear and a counter clear. The tests fail unless the halting timeout is entered first
+in two of the four rounds. ``top_timeout_first_alternative`` runs two such rounds with
+no halt, and the first violation is the L2 timeout in one and the L1 timeout in the
+other.
+
+``top_timeout_rotation`` and ``top_timeout_rotation_zero`` fill slots 0 to 7 with L0s
+back to back that time out at L1, with ``L1_TIMEOUT`` at 2 bunches and ``L2_TIMEOUT``
+at 6, and with both at 0. An L0 in every cycle without a message entry takes the slot
+that was entered in that cycle, so every slot has a waiting timeout by its turn and
+the lower slots time out back to back. The rotation enters them in the order 0 to 7
+over and over, which the tests check in the model. After the first pass six orphan
+decisions follow the L0 that takes slot 7, so that it starts to wait while slots 0
+to 6 wait, and seven entries of lower slots are made before its own in the eighth
+free cycle of its wait. A single event with an L1A in the next cycle comes first. With
+``L1_TIMEOUT`` at 0 its timeout is found in the cycle in which the L0 is acted on, the
+L1A is an orphan and the stamps of the three entries show that cycle, and otherwise
+the event reaches its L2 timeout. A run clear between it and the stream sets the
+rotation back to slot 0. Each test checks the log rows with their stamps, the first
+violation, ``LOG_STATUS`` and every counter after both parts.
 
 Scoreboard
 ~~~~~~~~~~
@@ -203,11 +299,8 @@ What the model does not predict:
 * The words of a played section are exact, their cycle is not. Tests place link
   deadlines and L2 rejects of played sections in the middle of the IDLE gaps after
   payload words, so that a start a few cycles off changes no stored length.
-* The order of timeout entries that wait together, which the specification leaves
-  free. The model enters them in the order it found them and returns their slots and
-  L1 claims in that order, with no bound for another order. Two L1 timeouts of
-  different claims entered in the other order change the available pages for one
-  cycle.
+* The slot of an L0 taken while a lower slot is inside its return window, and the
+  order of timeout entries that depends on such a slot (see Timeout entries).
 * Page numbers and banks, which are not visible at the ports. The RTL assertions on
   line FIFO overflow and page ownership cover them in every top-level test.
 
@@ -319,7 +412,18 @@ model's bounds in every cycle and ends with every counter against it.
        ``top_timeout_first_alternative``
      - an L2 timeout and an L1 timeout found in one cycle with ``HALT_MASK`` on the L1
        code, on the L2 code and on neither, the younger event in a higher and in a
-       lower slot, and a message entry between the two timeout entries or none
+       lower slot, so that the rotation enters each of them first in some rounds, and
+       a message entry between the two timeout entries or none
+   * - ``top_timeout_rotation``, ``top_timeout_rotation_zero``
+     - all eight slots with waiting L1 timeouts and an L0 in every free cycle that
+       takes the slot just entered, so the lower slots time out back to back while
+       slot 7 waits, with ``L1_TIMEOUT`` at 2 bunches and ``L2_TIMEOUT`` at 6, and
+       with both at 0. Slot 7 waits through seven entries of lower slots. A single
+       event with an L1A in the next cycle comes first, and a run clear restarts the
+       rotation
+   * - ``top_timeout_rotation_doubt``
+     - two L1 timeouts found in one cycle whose slots are in doubt behind a fragment
+       held on the stream, so that their order is open
    * - ``top_reset_traffic``, ``top_reset_low_at_start``, ``top_link_reset``
      - reset in mid-traffic and from time zero, a link reset with a section open
    * - ``top_trig_errors``, ``top_link_errors``, ``top_regs``
@@ -410,6 +514,10 @@ The timing and the points settled in the specification are tested here:
        just past it in ``top_r7_page_cross``
    * - ``LINK_TIMEOUT`` at 0
      - ``top_link_timeout_zero``
+   * - ``L1_TIMEOUT`` and ``L2_TIMEOUT`` at 0
+     - ``top_timeout_rotation_zero``
+   * - a timeout that waits through seven other timeout entries
+     - ``top_timeout_rotation``, ``top_timeout_rotation_zero``
 
 Open cases and copy timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -434,41 +542,6 @@ points ``ahead_by_one_open``, ``ahead_by_one_header_after_window``,
 one and two of them and matched the others. ``top_copy_ahead_count`` ends the wait
 with an eighth counted word inside the window and with a late END behind dropped
 control words.
-
-Timeouts that wait together may be entered in the log in any order. The model
-enters the one it found first and, when the design enters another that was waiting
-in the same cycle, follows the design's order from then on. The claim of an L1 timeout found in
-cycle f comes back after cycle f + 2, and its slot after its entry, whatever the
-order. ``top_timeout_same_cycle`` makes two pairs of timeouts fall in one cycle,
-and the design entered the second pair in the other order. The log time stamps are
-checked exactly, counted from cycle A + 6 of a run clear (``top_log_run_clear``).
-
-When the codes of such timeouts differ in ``HALT_MASK``, the two orders halt the run
-in different cycles. Until the order is read, the halt cause is in the upper bound
-of ``busy`` once a waiting timeout that halts could have been entered in place of one
-the model entered, and it is left out of the lower bound while every timeout entry
-since the model's halt could have been one that does not halt. The log model keeps
-the last 65,536 cycles with the ring state before each. When a log row or the
-first-violation registers show the design's order, the model moves the halt to the
-cycle of that order, sets the freeze of the entries after it again and replays the
-ring writes and drops from the first entry that changed. It then checks ``busy`` of
-the cycles in between against that halt and narrows ``DT_HALT`` and ``DT_TOTAL`` to
-it. It refuses to follow, and the test fails, if a halt clear or a counter clear
-falls between the two entries or the cycles are no longer kept.
-
-``top_timeout_halt_split_1`` and ``top_timeout_halt_split_2`` set ``HALT_MASK`` to
-L1_TIMEOUT and to L2_TIMEOUT. In each of four rounds an L1-accepted event reaches its
-L2 timeout in the cycle in which a younger event reaches its L1 timeout. In two rounds
-L0s of one link in every other cycle put one message entry between the two timeout
-entries, so the second timeout is frozen out when the halting one comes first, and
-in the other two the entries are back to back. The younger event gets a lower slot
-than the older one in every second round, by a spare event rejected before its L0.
-Each round reads the first violation before the rows, then checks ``LOG_STATUS``,
-``LOG_DROPS``, the rows, ``STATUS.HALTED`` and the counters, and ends with a halt
-clear and a counter clear. The test fails unless the design entered at least one pair
-in another order than the model. ``top_timeout_first_alternative`` runs two such rounds
-with no halt and fails unless at least one first violation was taken from the
-timeout that the model entered second.
 
 The model then learned the header check that waits for the closes in front of its
 event, with its word limits, and the closes held by a link reset (Other decisions).
@@ -554,10 +627,10 @@ messages before the second run, and seed 102 is in the test list as
 What was run
 ------------
 
-The last complete run is that of ``.ci/run`` on a fresh clone of this revision. Its
-times are in the README (Build and test). ``make coverage`` ran all 266 tests of
-``dv/*/tests.list``, 101 of them top-level, and every test passed, so
-``dv/known_issues.list`` is empty. The run hit 97.0 % of the measured RTL lines
+The last complete run is that of ``.ci/run`` on a fresh clone of the revision before
+the rotation of the timeout entries (see below). Its times are in the README (Build
+and test). ``make coverage`` ran all 266 tests of ``dv/*/tests.list``, 101 of them
+top-level, and every test passed, so ``dv/known_issues.list`` was empty. The run hit 97.0 % of the measured RTL lines
 (2,577 of 2,657) and all 228 cover points, none of them waived. ``make formal``
 passed every task it runs, and ``make mutants-ci`` killed 35 of its 36 rows and
 reported the waived row M078 as not run.
@@ -586,6 +659,20 @@ before the accept bus.
 
 The busy fraction was 3.53 % before the close line. It rose because the claim and
 the reserve grew to 108 pages and the spares to four a link.
+
+The rotation of the timeout entries was added to the specification together with
+the lowest free slot of an L0 and the cycle in which a zero timeout is found, while
+the design still entered the lowest waiting slot first. On that revision of the
+design the model with the rotation and the tests named in the run were run with
+``dv/run.sh -k 'top_timeout|top_log|top_smoke|top_model_check|^top_trig_errors$|^top_random_errors_1$' -j 3``
+and ``top_run_clear_traffic`` from the same build. Every test passed except
+``top_timeout_rotation`` and ``top_timeout_rotation_zero``, which are listed in
+``dv/known_issues.list``. In both, the design enters slot 0 again while the rotation
+gives slot 2 or 3, so slot 7 is never reached while the lower slots keep timing out.
+The single event before the stream showed that the design finds a zero timeout in
+the cycle in which the L0 is acted on, as specified, and enters it two cycles later.
+``top_timeout_rotation_doubt`` passed from a later build with the rotation tests.
+No other test was run on this revision.
 
 An earlier run of the top-level suite found ``busy`` rising with a halt in the
 second cycle after the halting message, one cycle before the specification of that
