@@ -671,8 +671,12 @@ and ``top_run_clear_traffic`` from the same build. Every test passed except
 gives slot 2 or 3, so slot 7 is never reached while the lower slots keep timing out.
 The single event before the stream showed that the design finds a zero timeout in
 the cycle in which the L0 is acted on, as specified, and enters it two cycles later.
-``top_timeout_rotation_doubt`` passed from a later build with the rotation tests.
-No other test was run on this revision.
+``top_timeout_rotation_doubt`` passed from a later build with the rotation tests, and
+from that build ``top_random_mix_1``, ``top_random_errors_2``,
+``top_corner_l2a_not_l1a``, ``top_r12_reaction``, ``top_snapshot`` and
+``top_run_clear_traffic_2`` passed too. None of the random tests among them entered
+a timeout while another waited, so the open order was reached only by
+``top_timeout_rotation_doubt``. No other test was run on this revision.
 
 An earlier run of the top-level suite found ``busy`` rising with a halt in the
 second cycle after the halting message, one cycle before the specification of that
