@@ -58,8 +58,10 @@ module tev_link_store #(
   localparam int unsigned RecordPtrWidth = $clog2(RecordDepth);
   localparam int unsigned RecordCountWidth = $clog2(RecordDepth + 1);
   localparam int unsigned FlagsWidth = $bits(sec_flags_t);
+  localparam int unsigned BankSelWidth = $clog2(Cfg.NumBanks);
 
   typedef logic [SecLinesWidth-1:0] sec_lines_t;
+  typedef logic [BankSelWidth-1:0] bank_sel_t;
 
   typedef struct packed {
     logic       close;  // close line of a section, written to line 0 of its first page
@@ -171,6 +173,7 @@ module tev_link_store #(
   // harmlessly.
   line_entry_t                    line_entry     [LineDepth];
   logic        [LinePtrWidth-1:0] line_read_ptr;
+  logic        [LinePtrWidth-1:0] line_read_next;
   logic        [LinePtrWidth-1:0] line_write_ptr;
   logic        [  LevelWidth-1:0] line_count;
   logic                           head_valid;
@@ -182,6 +185,7 @@ module tev_link_store #(
   assign fifo_level    = line_count;
 
   assign head = line_entry[line_read_ptr];
+  assign line_read_next = (32'(line_read_ptr) == LineDepth - 1) ? '0 : line_read_ptr + 1'b1;
 
   for (genvar entry = 0; entry < LineDepth; entry++) begin : g_line_entry
     localparam logic [LinePtrWidth-1:0] Index = LinePtrWidth'(entry);
@@ -206,7 +210,7 @@ module tev_link_store #(
         line_write_ptr <= (32'(line_write_ptr) == LineDepth - 1) ? '0 : line_write_ptr + 1'b1;
       end
       if (line_accept) begin
-        line_read_ptr <= (32'(line_read_ptr) == LineDepth - 1) ? '0 : line_read_ptr + 1'b1;
+        line_read_ptr <= line_read_next;
       end
       if (assembly_push && !line_accept) begin
         line_count <= line_count + 1'b1;
@@ -286,8 +290,6 @@ module tev_link_store #(
   assign sec_pages = claim_t'(sec_lines[SecLinesWidth-1:LineIdxWidth]) +
       claim_t'(sec_lines[LineIdxWidth-1:0] != '0);
 
-  assign mem_wr_valid = head_valid && (!needs_spare || spare_count != '0) &&
-      !((crossing || head.close) && next_pending);
   assign mem_wr.page = needs_spare ? spare_head : head.close ? first_page : current_page;
   assign mem_wr.line = head_first ? line_idx_t'(1) : head.close ? '0 : sec_lines[LineIdxWidth-1:0];
   assign mem_wr.data = head.data;
@@ -331,6 +333,90 @@ module tev_link_store #(
       end
     end
   end
+
+  // HEAD REQUEST
+  // The bank arbiters take the bank and valid of the head line from registers. Both
+  // are computed for the next cycle twice, with the head line taken (step) and kept
+  // (stay), and the arbiter's ready picks one at the register. A line that waits for
+  // a spare while none is held takes the bank of the granted page, which comes late
+  // and enters just before that choice.
+  logic      write_valid;
+  bank_sel_t write_bank;
+  bank_sel_t spare_bank;
+  bank_sel_t grant_bank;
+  logic      spares_left;
+  logic      chain_wait;  // chain write still pending in the next cycle, without a crossing
+
+  assign spare_bank  = spare_head[BankSelWidth-1:0];
+  assign grant_bank  = grant_page[BankSelWidth-1:0];
+  assign spares_left = spare_count != '0;
+  assign chain_wait  = next_pending && !next_wr_ready;
+
+  // Head kept, or a line pushed into the empty FIFO
+  logic      stay_line;
+  logic      stay_close;
+  logic      stay_first;
+  logic      stay_cross;
+  logic      stay_valid;
+  bank_sel_t stay_bank;
+
+  assign stay_line = head_valid || assembly_push;
+  assign stay_close = head_valid ? head.close : assembly_close;
+  assign stay_first = !stay_close && between;
+  assign stay_cross = !stay_close && !between && sec_lines[LineIdxWidth-1:0] == '0;
+  assign stay_valid = stay_line && (!(stay_first || stay_cross) || spares_left || page_grant) &&
+      !((stay_cross || stay_close) && chain_wait);
+
+  always_comb begin
+    if (stay_close) begin
+      stay_bank = first_page[BankSelWidth-1:0];
+    end else if (stay_first || stay_cross) begin
+      stay_bank = (spares_left ? spare_bank : grant_bank) + bank_sel_t'(stay_first);
+    end else begin
+      stay_bank = current_page[BankSelWidth-1:0] + sec_lines[BankSelWidth-1:0];
+    end
+  end
+
+  // Head taken. The next line of a page is in the next bank. A line that needs a
+  // spare right after the head follows a head that took none, so the spare head stays.
+  logic      step_line;
+  logic      step_close;
+  logic      step_first;
+  logic      step_cross;
+  logic      step_valid;
+  bank_sel_t step_bank;
+
+  assign step_line = line_count != LevelWidth'(1'b1) || assembly_push;
+  assign step_close = (line_count != LevelWidth'(1'b1)) ? line_entry[line_read_next].close :
+      assembly_close;
+  assign step_first = !step_close && head.close;
+  assign step_cross = !step_close && !head.close && !between &&
+      sec_lines[LineIdxWidth-1:0] == LineIdxWidth'(Cfg.PageLines - 1);
+  assign step_valid = step_line && (!(step_first || step_cross) || spares_left || page_grant) &&
+      !((step_cross || step_close) && (crossing || chain_wait));
+
+  always_comb begin
+    if (step_close) begin
+      step_bank = head_first ? spare_bank : first_page[BankSelWidth-1:0];
+    end else if (step_first || step_cross) begin
+      step_bank = (spares_left ? spare_bank : grant_bank) + bank_sel_t'(step_first);
+    end else begin
+      step_bank = write_bank + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid <= 1'b0;
+      write_bank  <= '0;
+    end else begin
+      write_valid <= line_accept ? step_valid : stay_valid;
+      write_bank  <= line_accept ? step_bank : stay_bank;
+    end
+  end
+
+  assign mem_wr_valid = write_valid;
+  assign mem_wr.bank  = bank_t'(write_bank);
 
   // The register follows the current page while no chain write is pending, so at a
   // crossing it keeps the page left behind without an enable from the arbiter's ready.
@@ -483,6 +569,10 @@ module tev_link_store #(
 
   assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr))
   else $error("tev_link_store: line write dropped or changed before it was taken");
+
+  assert property (mem_wr_valid == (head_valid && (!needs_spare || spare_count != '0) &&
+                                    !((crossing || head.close) && next_pending)))
+  else $error("tev_link_store: registered write valid differs from the head line");
 
   assert property (next_wr_valid && !next_wr_ready |=> next_wr_valid && $stable(next_wr))
   else $error("tev_link_store: chain write dropped or changed before it was taken");

@@ -35,11 +35,14 @@ module tev_mem_arb #(
   // A line FIFO at its high-water mark beats a read burst.
   localparam logic [LevelWidth-1:0] HighWater = LevelWidth'(Cfg.LineFifoDepth - 1);
 
-  typedef logic [BankSelWidth-1:0] bank_t;
+  typedef logic [BankSelWidth-1:0] bank_sel_t;
   typedef logic [BankRowWidth-1:0] row_t;
 
   if (Cfg.NumBanks != (1 << BankSelWidth)) begin : g_banks_check
     $error("tev_mem_arb: NumBanks must be a power of two");
+  end
+  if (BankSelWidth > BankWidth) begin : g_bank_field_check
+    $error("tev_mem_arb: the bank field of a write is narrower than the bank number");
   end
   if (Cfg.MemReadLatency != 3) begin : g_latency_check
     $error("tev_mem_arb: the bank pipeline gives a read latency of 3");
@@ -67,14 +70,14 @@ module tev_mem_arb #(
   end
 
   // REQUEST DECODE
-  bank_t                link_bank     [           NumLinks];
-  logic  [NumLinks-1:0] urgent;
-  logic  [NumLinks-1:0] level_at_least[Cfg.LineFifoDepth+1];
-  bank_t                read_bank;
+  // The bank of a write comes from a register in its link, so the arbiters start from
+  // flops.
+  logic      [NumLinks-1:0] urgent;
+  logic      [NumLinks-1:0] level_at_least[Cfg.LineFifoDepth+1];
+  bank_sel_t                read_bank;
 
   always_comb begin
     for (int unsigned link = 0; link < NumLinks; link++) begin
-      link_bank[link] = wr_req[link].page[BankSelWidth-1:0] + wr_req[link].line[BankSelWidth-1:0];
       urgent[link] = fifo_level[link] >= HighWater;
       for (int unsigned level = 0; level <= Cfg.LineFifoDepth; level++) begin
         level_at_least[level][link] = 32'(fifo_level[link]) >= level;
@@ -127,7 +130,7 @@ module tev_mem_arb #(
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_arb
     always_comb begin
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        bank_req[bank][link] = wr_valid[link] && link_bank[link] == bank_t'(bank);
+        bank_req[bank][link] = wr_valid[link] && wr_req[link].bank == bank_t'(bank);
       end
       bank_eligible[bank] = bank_req[bank];
       for (int unsigned level = 2; level <= Cfg.LineFifoDepth; level++) begin
@@ -147,7 +150,7 @@ module tev_mem_arb #(
         .grant  (bank_pick[bank])
     );
 
-    assign bank_read[bank] = active && rd_valid && read_bank == bank_t'(bank) &&
+    assign bank_read[bank] = active && rd_valid && read_bank == bank_sel_t'(bank) &&
         (bank_req[bank] == '0 || (read_ranked && (bank_req[bank] & urgent) == '0));
     assign bank_write[bank] = active && bank_req[bank] != '0 && !bank_read[bank];
     assign bank_grant[bank] = bank_write[bank] ? bank_pick[bank] : '0;
@@ -223,9 +226,9 @@ module tev_mem_arb #(
   // the three cycles.
   logic       [NumBanks-1:0] pin_read;
   logic       [NumBanks-1:0] macro_read;
-  bank_t                     pin_read_bank;
-  bank_t                     macro_read_bank;
-  bank_t                     capture_bank;
+  bank_sel_t                 pin_read_bank;
+  bank_sel_t                 macro_read_bank;
+  bank_sel_t                 capture_bank;
   line_data_t                bank_capture    [NumBanks];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,6 +306,15 @@ module tev_mem_arb #(
 
     assert property (wr_valid[link] |-> fifo_level[link] != '0)
     else $error("tev_mem_arb: link %0d writes from an empty FIFO", link);
+
+    assert property (wr_valid[link] |->
+        32'(link_req.bank) == (32'(link_req.page) + 32'(link_req.line)) % NumBanks)
+    else
+      $error(
+          "tev_mem_arb: link %0d requests bank %0d, not that of its page and line",
+          link,
+          link_req.bank
+      );
 
     assert property (32'(fifo_level[link]) <= Cfg.LineFifoDepth)
     else $error("tev_mem_arb: link %0d FIFO level out of range", link);

@@ -69,6 +69,7 @@ package tev_pkg;
   typedef logic [LineWidth-1:0] line_data_t;
   typedef logic [PageWidth-1:0] page_t;
   typedef logic [LineIdxWidth-1:0] line_idx_t;
+  typedef logic [BankWidth-1:0] bank_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [LinkIdWidth-1:0] link_id_t;
   typedef logic [MaxLinks-1:0] link_mask_t;
@@ -328,6 +329,7 @@ package tev_pkg;
 
   // EVENT MEMORY
   typedef struct packed {
+    bank_t      bank;  // (page + line) mod NumBanks, from a register
     page_t      page;
     line_idx_t  line;
     line_data_t data;

@@ -85,6 +85,12 @@ module tb_link_mem (
       end
 
       // line writes
+      // A line of page p at line l is stored in bank (p + l) mod 8, and a request
+      // names that bank while it is valid, taken or not.
+      if (mem_wr_valid && int'(mem_wr.bank) != (int'(mem_wr.page) + int'(mem_wr.line)) % NumBanks)
+        error($sformatf(
+              "line %0d of page %0d requested at bank %0d", mem_wr.line, mem_wr.page, mem_wr.bank));
+
       // A section starts at line 1 of a spare page, and a crossing at line 0. Line 0
       // of a first page is the close line, written after the last data line.
       if (mem_wr_valid && mem_wr_ready) begin

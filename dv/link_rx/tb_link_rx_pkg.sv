@@ -4,6 +4,7 @@ package tb_link_rx_pkg;
   localparam int unsigned MaxEvents = 4096;
   localparam int unsigned NumPages = 512;
   localparam int unsigned PageLines = 32;
+  localparam int unsigned NumBanks = 8;
   localparam int unsigned WordsPerPage = 128;
   localparam int unsigned NumSlots = 8;
   localparam int unsigned NumStreams = 5;

@@ -148,6 +148,7 @@ module tb_mem_link #(
     wr_valid = rst_n && head_ready();
     wr_req.page = head_page();
     wr_req.line = line_idx_t'(fifo_line[head] % PageLines);
+    wr_req.bank = bank_t'((int'(wr_req.page) + int'(wr_req.line)) % Cfg.NumBanks);
     wr_req.data = fifo_data[head];
     wr_sec = fifo_sec[head];
     wr_line = fifo_line[head];
