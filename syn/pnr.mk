@@ -45,7 +45,8 @@ ifeq ($(DESIGN_NAME),tev_desc_store)
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:437-1263 -exclude left:300-420 \
     -exclude right:300-420
   # The routed macro inputs lost up to 0.34 ns of hold slack against the estimate.
-  export POST_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/desc_store_hold.tcl
+  export POST_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/hold_margin.tcl
+  export GRT_HOLD_MARGIN = 0.5
 endif
 # The banks of the memory arbiter also block every routing layer below the top metals.
 # With its pins above and below the rows of banks, global routing overflowed where
@@ -54,6 +55,11 @@ endif
 ifeq ($(DESIGN_NAME),tev_mem_arb)
   export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:* -exclude left:0-690 \
     -exclude left:1290-1980 -exclude right:0-690 -exclude right:1290-1980
+  # The routed layout missed hold by up to 0.118 ns at the data inputs of two banks,
+  # where clock-tree synthesis had left +0.202 ns, so the banks get the margin of the
+  # descriptor store.
+  export POST_GLOBAL_ROUTE_TCL = $(REPO_DIR)/syn/hold_margin.tcl
+  export GRT_HOLD_MARGIN = 0.5
 endif
 
 # PLACEMENT
