@@ -339,20 +339,24 @@ module tev_link_store #(
   // are computed for the next cycle twice, with the head line taken (step) and kept
   // (stay), and the arbiter's ready picks one at the register. A line that waits for
   // a spare while none is held takes the bank of the granted page, which comes late
-  // and enters just before that choice.
+  // and enters just before the class of the line.
   logic      write_valid;
   bank_sel_t write_bank;
   bank_sel_t spare_bank;
-  bank_sel_t grant_bank;
+  bank_sel_t take_bank;  // line 0 of the spare that the next line would take
+  bank_sel_t take_next_bank;
   logic      spares_left;
   logic      chain_wait;  // chain write still pending in the next cycle, without a crossing
 
-  assign spare_bank  = spare_head[BankSelWidth-1:0];
-  assign grant_bank  = grant_page[BankSelWidth-1:0];
-  assign spares_left = spare_count != '0;
-  assign chain_wait  = next_pending && !next_wr_ready;
+  assign spare_bank     = spare_head[BankSelWidth-1:0];
+  assign spares_left    = spare_count != '0;
+  assign take_bank      = spares_left ? spare_bank : grant_page[BankSelWidth-1:0];
+  assign take_next_bank = take_bank + 1'b1;
+  assign chain_wait     = next_pending && !next_wr_ready;
 
-  // Head kept, or a line pushed into the empty FIFO
+  // Head kept, or a line pushed into the empty FIFO. Section state and pages change
+  // only when a line is taken, so a data line within a page keeps the bank that the
+  // last step left, also while the FIFO is empty.
   logic      stay_line;
   logic      stay_close;
   logic      stay_first;
@@ -370,10 +374,12 @@ module tev_link_store #(
   always_comb begin
     if (stay_close) begin
       stay_bank = first_page[BankSelWidth-1:0];
-    end else if (stay_first || stay_cross) begin
-      stay_bank = (spares_left ? spare_bank : grant_bank) + bank_sel_t'(stay_first);
+    end else if (stay_first) begin
+      stay_bank = take_next_bank;
+    end else if (stay_cross) begin
+      stay_bank = take_bank;
     end else begin
-      stay_bank = current_page[BankSelWidth-1:0] + sec_lines[BankSelWidth-1:0];
+      stay_bank = write_bank;
     end
   end
 
@@ -398,8 +404,10 @@ module tev_link_store #(
   always_comb begin
     if (step_close) begin
       step_bank = head_first ? spare_bank : first_page[BankSelWidth-1:0];
-    end else if (step_first || step_cross) begin
-      step_bank = (spares_left ? spare_bank : grant_bank) + bank_sel_t'(step_first);
+    end else if (step_first) begin
+      step_bank = take_next_bank;
+    end else if (step_cross) begin
+      step_bank = take_bank;
     end else begin
       step_bank = write_bank + 1'b1;
     end
