@@ -88,8 +88,9 @@ script), as printed by ``syn/area.sh``. The "before" column is the synthesis of 
 previous pass, with the eight-deep queue of closes with data in every link. The
 "result" column includes the register stages that the whole-block placement asked
 for: the read capture beside each bank, the link clock-gate enables from flops, the
-APB response from flops and the registered pending counts, and the accept bus of
-the expected events (see Expected events).
+APB response from flops and the registered pending counts, the accept bus of
+the expected events (see Expected events) and the registered bank and write valid of
+each link's head line (see Event memory).
 
 .. list-table::
    :header-rows: 1
@@ -102,8 +103,8 @@ the expected events (see Expected events).
    * - one link receiver
      - 70,000 with its lane
      - 87,720
-     - 72,570
-     - 798
+     - 73,280
+     - 802
    * - one injector lane
      -
      - 7,600
@@ -112,22 +113,22 @@ the expected events (see Expected events).
    * - control path (``tev_ctrl``)
      - 0.95 mm2 for all of these
      - 308,100
-     - 249,580
+     - 248,210
      - 1,816
    * - register file with counters
      -
      - 240,200 and a 256 x 16 macro
-     - 202,130 and a 256 x 16 macro
+     - 202,770 and a 256 x 16 macro
      - 2,157
    * - builder
      -
      - 134,800
-     - 120,480
+     - 120,230
      - 1,340
    * - memory arbiter
      -
      - 157,900
-     - 175,450
+     - 175,790
      - 1,258
    * - trigger log
      -
@@ -142,7 +143,7 @@ the expected events (see Expected events).
    * - descriptor store
      -
      - 32,200
-     - 23,560
+     - 23,500
      - 230
    * - readout interface
      -
@@ -152,16 +153,16 @@ the expected events (see Expected events).
    * - everything but links and lanes
      - 950,000
      - 972,700
-     - 870,070
+     - 869,380
      -
    * - whole block
      - 1,790,000 (40 % of the macros is 1,870,000)
      - 2,116,500
-     - 1,810,850
-     - 17,717
+     - 1,818,640
+     - 17,765
 
-The block is at 38.7 % of the macro area (4,677,163 um2 of macros in 27 instances),
-so the target is met with 0.06 mm2 to spare. The largest saving is the close line:
+The block is at 38.9 % of the macro area (4,677,163 um2 of macros in 27 instances),
+so the target is met with 0.05 mm2 to spare. The largest saving is the close line:
 the length, CRC and flags of a section with data go to line 0 of its first page, so
 the queue of eight closes with data left every link (see Closes). The event
 controller lost its twelve expected-event multiplexers to a copy bus (see Expected
@@ -169,7 +170,7 @@ events), the builder its per-link descriptors, and the counters, register file a
 trigger receiver moved wide registers behind clock gates and sized the pending
 counts by the rate of their own events. The memory arbiter grew by the eight read
 captures (512 flops). The accept bus added 23,800 um2 over the controller and
-the links. A link with its lane is 8,400 um2 over its own budget, which the rest of
+the links. A link with its lane is 9,100 um2 over its own budget, which the rest of
 the block covers.
 
 Event memory
@@ -189,6 +190,20 @@ first pages share a residue can make one link wait behind all the others at one 
 crossing after another, and its backlog grows although no single wait exceeds eleven
 cycles. With the fullest FIFO served first, a link that falls behind gains level and
 is served ahead of the links it queued behind.
+
+The arbiters start from flops. A link presents the bank of its head line and its
+write valid from registers, and its FIFO level is its line count, so a bank arbiter
+compares a 3-bit register with its own number and ranks the levels without an adder
+in front. With the bank decoded from page and line, behind the head and page
+multiplexers of the link, the layout of ``tev_mem_arb`` missed setup by 0.521 ns at
+the slow corner from ``wr_req`` through the arbiters into the write-data and row
+registers of the banks. The row still comes from the page and line of the request
+(page and the two upper line bits, wiring only), because it passes through the same
+AND-OR as the data, next to it, and only the pick that selects both is late.
+Registering the row as well would cost eleven more flops a link. In the synthesized
+netlist the AND-OR of each bit is a tree of three gate levels that takes the data of
+a link and its pick at the same gate, and the picks have buffer trees of their own,
+so a hold delay on a data input of a bank stays off the pick.
 
 Within a section a link completes at most one line every four cycles. A completed
 line waits in the assembly register until the four-line FIFO has room, so at full
@@ -267,6 +282,19 @@ descriptor store in order. A line FIFO entry is its data and a mark for a close 
 The write stage counts the lines of the open section, so it knows the line number and
 when a page is crossed, and the first data line after a close line starts the next
 section.
+
+The bank and the write valid of the head line are registers (see Event memory). Their
+next values are computed twice from flops, once with the head taken and once with it
+kept, and the arbiter's ready, which comes back late through the arbiter, picks one at
+the register. The next data line of a page takes the next bank. The register keeps
+that bank while the line waits at the head, and also while the FIFO is empty until the
+line arrives, because the section state and the pages change only when a line is
+taken. A close line takes the bank of line 0 of its first page. A line that needs a
+spare takes the bank of the spare head, or that of the granted page when the link
+holds no spare, and the grant enters only there. The store asserts that the
+registered valid equals the valid of its head line in every cycle, and the arbiter
+that the bank of a valid request is ``(page + line) mod 8``, so no write moves by a
+cycle and the line FIFO bound stands. The two registers are four flops a link.
 
 The bunch counter is aligned once, as an event is copied into the link (trigger bunch
 counter plus the link's offset, less ``ORBIT_LEN`` once if it reaches it), so the
@@ -686,12 +714,14 @@ Flops
      - 267
    * - four spares and write stage
      - 82
+   * - bank and write valid of the head line
+     - 4
    * - close records, 8 x 18 bits, pending bits and pointers
      - 162
    * - expected-event copies, 2 x 36 bits, queue position and loaded bits
      - 78
    * - total
-     - 798
+     - 802
 
 The close records replaced a record FIFO of 8 x 13 bits and a queue of eight closes
 with data of 53 bits each (555 flops together). A record's 9-bit field holds the first
@@ -733,11 +763,12 @@ both.
 
 ``syn/area.sh`` needs a macro in the report, so these figures are read from the
 report directly. They were taken before the copy bus, which added the 78 flops of
-the copies (see Expected events), so the present link is the 72,570 um2 and 798
-flops of Area budget. "Before" is the same synthesis of the link with the queue of
+the copies (see Expected events) and the four of the head line's bank and write valid
+(see Event memory), so the present link is the 73,280 um2 and 802 flops of Area
+budget. "Before" is the same synthesis of the link with the queue of
 closes with data. In that synthesis the link with its injector lane (7,557 um2 with
 ``TOP=tev_pattern_lane``) was 3,550 um2 above its budget of 70,000 um2, and it is
-8,400 um2 above it at present. The line FIFO and
+9,100 um2 above it at present. The line FIFO and
 the assembly register are the five places of the line FIFO bound, the eight records
 are set by the close bound, and the CRC, length and header fields are one of each.
 We keep these in flops because they are written every cycle by one link and a
@@ -1396,7 +1427,9 @@ one in the middle of the bottom, with every pin facing the one channel between t
 and the ports on the edges of that channel. Its routed clock tree left the macro
 inputs up to 0.34 ns less hold slack than the estimate at global routing, so a hold
 repair with a margin of 0.5 ns runs after global routing in that unit
-(``syn/desc_store_hold.tcl``).
+(``syn/hold_margin.tcl``, with the margin set per unit in ``syn/pnr.mk``). The memory
+arbiter gets the same margin, because its routed layout missed hold by up to 0.118 ns
+at the data inputs of two banks, where clock-tree synthesis had left +0.202 ns.
 
 .. list-table::
    :header-rows: 1
