@@ -14,6 +14,10 @@ rtl/tev_link_parse.sv
 rtl/tev_link_store.sv
 rtl/tev_link_rx.sv
 rtl/tev_counters.sv
+rtl/tev_regs_pkg.sv
+rtl/tev_regs_access.sv
+rtl/tev_regs_config.sv
+rtl/tev_regs_command.sv
 rtl/tev_regs.sv
 rtl/tev_trig_rx.sv
 rtl/tev_busy.sv

@@ -2,6 +2,10 @@ rtl/tev_pkg.sv
 rtl/common/tev_reset_sync.sv
 rtl/common/tev_ram_sp.sv
 rtl/tev_counters.sv
+rtl/tev_regs_pkg.sv
+rtl/tev_regs_access.sv
+rtl/tev_regs_config.sv
+rtl/tev_regs_command.sv
 rtl/tev_regs.sv
 rtl/tev_recovery.sv
 dv/common/tev_tb_clock.sv
