@@ -19,18 +19,18 @@ rename -hide w:* @keep %d
 [match *]
 gold-nomatch reset_seen
 gold-nomatch in_transfer
-gold-nomatch u_regs.error_q
-gold-nomatch u_regs.ready
-gold-nomatch u_regs.forward
-gold-nomatch u_regs.write_q
-gold-nomatch u_regs.respond
+gold-nomatch u_regs.u_access.error_q
+gold-nomatch u_regs.u_access.ready
+gold-nomatch u_regs.u_access.forward
+gold-nomatch u_regs.u_access.write_q
+gold-nomatch u_regs.u_access.respond
 gate-nomatch reset_seen
 gate-nomatch in_transfer
-gate-nomatch u_regs.error_q
-gate-nomatch u_regs.ready
-gate-nomatch u_regs.forward
-gate-nomatch u_regs.write_q
-gate-nomatch u_regs.respond
+gate-nomatch u_regs.u_access.error_q
+gate-nomatch u_regs.u_access.ready
+gate-nomatch u_regs.u_access.forward
+gate-nomatch u_regs.u_access.write_q
+gate-nomatch u_regs.u_access.respond
 
 [strategy pdr]
 use sby
