@@ -38,7 +38,9 @@ Units
    * - ``tev_rdo``
      - output FIFO, trailer, fragment CRC, pause, abort trailer
    * - ``tev_regs``
-     - APB4 registers and counters (``tev_counters``)
+     - APB4 access and read multiplexer (``tev_regs_access``), configuration
+       registers (``tev_regs_config``), commands, snapshot and interrupt
+       (``tev_regs_command``), counters (``tev_counters``)
    * - ``tev_trig_log``
      - trigger-message log ring, write queue, drop counter, first violation
    * - ``tev_recovery``
@@ -1071,6 +1073,22 @@ the other links of the lane wait behind it although their banks are free.
 Register file and recovery
 --------------------------
 
+The register file is four parts under ``tev_regs``, which holds no logic of its own.
+``tev_regs_access`` decodes the APB address in the setup phase, judges writes, runs
+the log and pattern windows and holds the read multiplexer and the response flops.
+It passes the register code, the one-hot link of a per-link register, the write
+data and a one-cycle write enable to ``tev_regs_config`` (the configuration flops
+and their clock gates) and to ``tev_regs_command`` (commands, snapshot capture and
+interrupt), and reads their flops back. ``tev_counters`` holds the counters. The
+register codes, field positions and interrupt bits are in ``tev_regs_pkg``.
+
+``make synth`` keeps every module as a unit of its own, so logic is not shared
+across these cuts. We therefore keep the read multiplexer beside the response
+flops, and the link decode of the per-link writes beside the read multiplexer. In
+``make synth TOP=tev_regs``, the register file took about 9,000 um2 more than as one
+module with the read multiplexer in ``tev_regs``, and about 2,400 um2 more than now
+with the link decode in ``tev_regs_config``.
+
 The 96 link counters, the 13 violation counters and the upper halves of the ten
 32-bit counters (``DT_*``, ``RUN_CYCLES``, ``L0_WHILE_BUSY``, ``EVENTS_*``) live in a
 256 x 16 single-port macro. The lower half of a 32-bit counter is a flop counter, and
@@ -1175,17 +1193,17 @@ present one, both from ``make synth TOP=tev_regs``.
      - 1,382
      - 150,100
      - 1,175
-     - 130,975
-   * - ``tev_regs`` without the counters, with its clock gates
+     - 131,087
+   * - ``tev_regs`` and its parts without the counters, with their clock gates
      - 979
      - 90,027
      - 982
-     - 70,531
+     - 71,495
    * - total without the macro
      - 2,361
      - 240,178
      - 2,157
-     - 201,506
+     - 202,582
 
 The recovery controller passes the link reset, builder reset and halt clear pulses of
 the register file straight to the units, so a request acts in the cycle after its

@@ -1098,13 +1098,17 @@ simulation:
      - reason
    * - ``tev_ram_sp``, ``tev_ram_1r1w``
      - behavioural SRAM models in simulation, macros in synthesis
-   * - ``tev_pkg``, ``tev_crc_pkg``
+   * - ``tev_pkg``, ``tev_crc_pkg``, ``tev_regs_pkg``
      - packages, in which Verilator places no point (``crc32_vectors`` checks the
        CRC functions)
-   * - ``ctl_reset_value``, its loop, and ``locked_field_mask`` in ``tev_regs``
+   * - ``tev_regs``
+     - instances of its parts and one continuous assignment, in which Verilator
+       places no point
+   * - ``ctl_reset_value`` and its loop in ``tev_regs_config``, ``locked_field_mask``
+       in ``tev_regs_access``
      - constant functions evaluated at elaboration (``regs_reset_values`` and
        ``regs_locked`` check their values)
-   * - ``default`` of the window state case in ``tev_regs``
+   * - ``default`` of the window state case in ``tev_regs_access``
      - an encoding that the state register never holds
 
 No cover point is excluded.
