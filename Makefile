@@ -126,16 +126,18 @@ synth:
 	syn/area.sh $(abspath $(BUILD))/syn/reports/ihp-sg13g2/tev/base/synth_stat.txt
 
 # Pre-placement timing of the netlist that make synth left in $(BUILD)/syn.
-SYNTH_NETLIST := $(abspath $(BUILD))/syn/results/ihp-sg13g2/tev/base/1_2_yosys.v
+SYNTH_NETLIST ?= $(abspath $(BUILD))/syn/results/ihp-sg13g2/tev/base/1_2_yosys.v
 sta:
 	@test -s "$(SYNTH_NETLIST)" || { echo "sta: no netlist, run make synth first"; exit 1; }
 	DESIGN_NAME=$(TOP) syn/sta.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/sta
 
 # Port budget of the units that make pnr lays out, from the timing of the netlist of
-# make synth. The table is committed, so make pnr runs without it.
+# make synth. The table is committed, so make pnr runs without it. BUDGET_DIR holds
+# the log and the rows.
+BUDGET_DIR ?= $(abspath $(BUILD))/budget
 budget:
 	@test -s "$(SYNTH_NETLIST)" || { echo "budget: no netlist, run make synth first"; exit 1; }
-	BUDGET_UNITS="$(PNR_UNITS)" syn/budget.sh $(SYNTH_NETLIST) $(abspath $(BUILD))/budget
+	BUDGET_UNITS="$(PNR_UNITS)" syn/budget.sh $(SYNTH_NETLIST) $(abspath $(BUDGET_DIR))
 
 # GATE-LEVEL SIMULATION
 # The reset test runs in Icarus Verilog, the top-level tests in Verilator, and the cell
