@@ -1325,13 +1325,55 @@ whole block meets setup on these paths before placement (``make sta``), but each
 unit failed its own layout on them by up to 6.8 ns with no logic on the failing
 part, so the split measured itself rather than the design.
 
-The ports of a unit therefore get the timing of the other side as the whole block
-has it. ``make budget`` times the ``make synth`` netlist of ``tev_top`` at the slow
-corner before placement (``syn/budget.sh``) and, for every bit of every port of
-every instance of a unit, takes the worst arrival at the pin that drives it and the
-worst slack there. It writes one row per port to ``syn/port_budget.txt``, which is
-committed with its generator and read by ``syn/constraint.sdc`` for every unit but
-``tev_top``.
+The ports of a unit therefore get their budget from the timing of the whole block.
+``make budget`` times the ``make synth`` netlist of ``tev_top`` at the slow corner
+before placement (``syn/budget.sh``, ``syn/budget.tcl``). For every port it takes
+the latest arrival, the earliest required time and the worst slack over its bits and
+over the twelve instances of the link receiver and the injector lane. It writes one
+row per port to ``syn/port_budget.txt``, which is committed with its generator and
+read by ``syn/constraint.sdc`` for every unit but ``tev_top``.
+
+Each side of a path between units used to be given the whole slack of its port, so
+two units that each met their budget could miss together (a link left ``mem_wr`` at
+5.94 ns and the memory arbiter took ``wr_req`` at 2.26 ns, so both could spend the
+4.68 ns of slack). The budget is now a split of every path into the segments that
+its units own, with a wire allowance W of 0.5 ns at every crossing between two
+units, and the segments and wires of a path add up to at most the 12.5 ns period.
+We split the slack as follows:
+
+- The worst path through the worst bit of a port gives the number of crossings k of
+  the port's paths and which crossing j the port is. A path through a valid and a
+  ready that depends on it crosses twice (sender, receiver, sender again), and paths
+  through the recovery controller cross up to four times.
+- The spare time of the port is its slack less k W. Half of it is shared in
+  proportion to the logic delay of the segments, the other half in equal parts among
+  the k + 1 segments. A port with less slack than its wires has every delay of the
+  path scaled down instead.
+- On a path between two registers every crossing is placed 0.5 ns later, the clock
+  insertion delay of a unit tree, which layout adds to the launching register and
+  gives back at the capturing one.
+- Crossing j must leave its sender by the time it reaches on that schedule and
+  arrives at its receiver W later. No input is given an arrival earlier than its
+  real arrival plus W, and no output a deadline later than its real required time
+  less W.
+
+We first used a split in proportion to logic delay alone. It gave a port driven
+straight from a register about 0.5 ns, while the routed units have clock insertion
+delays of 0.4 ns to 1.1 ns before the clock-to-output, and it gave an input that
+feeds a register directly almost nothing, because layout lengthens these segments by
+fixed amounts rather than in proportion. The equal share and the shift leave every
+such segment at least a nanosecond where the slack allows.
+
+A port takes one delay for all its bits, so two ports can take their budgets from
+different paths, for example a register field that fans out to several units or a
+status word gathered from several. ``make budget`` therefore checks every connection
+between an output bit and an input bit, through the glue logic between them (the
+window decoder of the injector, two gates in ``tev_top``, the fanout buffers): the
+input must arrive no earlier than the output's deadline, W and the glue delay, which
+is bounded by the difference of their arrivals. A connection that misses is closed by
+moving both ports by half of the difference, which only helps the other connections
+of those ports. Delays are rounded up to 10 ps, and the run fails if a connection or
+the worst path of a port still exceeds the period afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -1340,12 +1382,13 @@ committed with its generator and read by ``syn/constraint.sdc`` for every unit b
      - value
      - reason
    * - input, maximum
-     - latest arrival of the port in the whole block, plus 0.5 ns
-     - the logic of the sending unit, and half of the wire
+     - the arrival of the split at the port's crossing, at least the latest arrival
+       in the whole block plus 0.5 ns
+     - the sending segments of the path and the wire
    * - output, maximum
-     - 12.5 ns less the earliest required time of the port in the whole block, plus
-       0.5 ns
-     - the logic of the receiving unit, and half of the wire
+     - 12.5 ns less the deadline of the split at the port's crossing, at least
+       12.5 ns less the earliest required time plus 0.5 ns
+     - the receiving segments of the path and the wire
    * - input, minimum
      - 0.5 ns
      - a flop of a neighbouring unit beside the port, whose clock arrives at least
@@ -1358,19 +1401,19 @@ committed with its generator and read by ``syn/constraint.sdc`` for every unit b
      - ``sg13g2_buf_4``, 20 fF
      - the repeater that drives or receives the wire between units
 
-A port takes the worst of its bits and of the twelve instances of the link receiver
-and the injector lane. The two halves give 1.0 ns to the wire and the clock skew
-between two units, which is what their placement in the block must keep. A port of
-a unit that drives or is driven by a port of ``tev_top`` gets the fixed budget of
-``tev_top`` (input at 5.0 ns, output 10.0 ns) with no wire of its own, because the
-unit is placed beside those pins and the fixed budget already holds the wire
-outside the block. A port that no
-timed path crosses keeps that fixed budget. The last column of the table is the
-slack of the port in the whole block, so a row whose slack is below 1.0 ns would
-leave a unit with a negative budget, which no row has. The budget assumes that each
-unit is as fast after its own layout as in the synthesized block. The slack column
-shows how much each port can lose to that, and the table must be written again
-(``make synth``, then ``make budget``) when the RTL of a unit changes its timing.
+A port of a unit that drives or is driven by a port of ``tev_top`` gets the fixed
+budget of ``tev_top`` (input at 5.0 ns, output 10.0 ns) with no wire of its own,
+because the unit is placed beside those pins and the fixed budget already holds the
+wire outside the block. A path that starts or ends at a port of ``tev_top`` is split
+between that fixed time and the clock edge. A register outside the units (the reset
+synchronizers, the window registers of the injector) counts as a unit for the
+crossings. An input that no timed path crosses keeps the fixed budget, and an output
+that no other unit reads (``push`` of the page allocator, ``win_ready`` of the
+trigger log) must be valid by 12.0 ns. The last column of the table is the slack of
+the port in the whole block. The budget assumes that each unit is as fast after its
+own layout as in the synthesized block, less the shares above, and the table must be
+written again (``make synth``, then ``make budget``) when the RTL of a unit changes
+its timing.
 
 The reset of a unit comes from a flop of the reset synchronizer in ``tev_top``, so it
 keeps the fixed budget and its recovery and removal checks are timed. The only

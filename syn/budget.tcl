@@ -14,31 +14,123 @@ repair_design
 
 set period $clk_period
 set wire $::env(BUDGET_WIRE)
+set insertion $::env(BUDGET_CLOCK)
 set units $::env(BUDGET_UNITS)
+set started [clock seconds]
 
-# DRIVER OF A UNIT PIN
-# Returns the leaf pin or top-level port that drives the net of a hierarchical pin. A
-# net inside a hierarchical cell is given a full name through its module, which
-# report_net does not find, so it is named from the instance path instead.
-proc driver_of {hier_pin parent} {
-  set net [get_full_name [get_nets -of_objects $hier_pin]]
-  if {[string first "\$" $net] >= 0} {
-    set net "$parent/[lindex [split $net /] end]"
+# OWNERS
+# Every leaf pin belongs to a unit instance, to a register outside the units (the
+# reset synchronizers and the window registers of the pattern injector), or to the
+# glue logic between them, which is given as "".
+set unit_cells [dict create]
+set module_of [dict create]
+foreach cell [get_cells -hierarchical *] {
+  regexp {^[^$]+} [get_property $cell ref_name] module
+  if {[lsearch -exact $units $module] >= 0} {
+    dict set unit_cells [get_full_name $cell] $cell
+    dict set module_of [get_full_name $cell] $module
   }
-  sta::redirect_string_begin
-  report_net $net
-  set text [sta::redirect_string_end]
-  set in_drivers 0
-  foreach line [split $text "\n"] {
-    if {[string match "Driver pins*" $line]} {
-      set in_drivers 1
-    } elseif {$in_drivers && [string trim $line] ne ""} {
-      return [lindex [string trim $line] 0]
-    } elseif {$in_drivers} {
-      return ""
+}
+set glue_registers [dict create]
+set owner_cache [dict create]
+
+proc instance_owner {instance} {
+  global module_of glue_registers owner_cache
+  if {[dict exists $owner_cache $instance]} {
+    return [dict get $owner_cache $instance]
+  }
+  set owner ""
+  set prefix ""
+  foreach part [split $instance /] {
+    set prefix [expr {$prefix eq "" ? $part : "$prefix/$part"}]
+    if {[dict exists $module_of $prefix]} {
+      set owner $prefix
+      break
     }
   }
-  return ""
+  if {$owner eq "" && [dict exists $glue_registers $instance]} {
+    set owner $instance
+  }
+  dict set owner_cache $instance $owner
+  return $owner
+}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[instance_owner $name] eq ""} {
+    dict set glue_registers $name 1
+    dict unset owner_cache $name
+  }
+}
+
+# A top-level port has no hierarchy in its name.
+proc is_port {object} {
+  return [expr {[string first "/" [get_full_name $object]] < 0}]
+}
+
+proc pin_owner {pin} {
+  if {[is_port $pin]} {
+    return ""
+  }
+  return [instance_owner [file dirname [get_full_name $pin]]]
+}
+
+proc worst_arrival {pins} {
+  set worst ""
+  foreach pin $pins {
+    foreach rf {rise fall} {
+      set value [get_property $pin arrival_max_$rf]
+      if {[string is double -strict $value] && abs($value) < 1e6
+          && ($worst eq "" || $value > $worst)} {
+        set worst $value
+      }
+    }
+  }
+  return $worst
+}
+
+proc worst_slack {pins} {
+  set worst ""
+  foreach pin $pins {
+    set value [get_property $pin slack_max]
+    if {[string is double -strict $value] && abs($value) < 1e6
+        && ($worst eq "" || $value < $worst)} {
+      set worst $value
+    }
+  }
+  return $worst
+}
+
+# Earliest required time over the loads of a net, from the arrival and slack there.
+proc earliest_required {pins} {
+  set earliest ""
+  foreach pin $pins {
+    set arrival [worst_arrival [list $pin]]
+    set slack [worst_slack [list $pin]]
+    if {$arrival ne "" && $slack ne "" && ($earliest eq "" || $arrival + $slack < $earliest)} {
+      set earliest [expr {$arrival + $slack}]
+    }
+  }
+  return $earliest
+}
+
+proc leaf_drivers {pin} {
+  set drivers {}
+  foreach object [get_fanin -to $pin -flat -pin_levels 1] {
+    if {[get_property $object direction] eq "output" && ![is_port $object]} {
+      lappend drivers $object
+    }
+  }
+  return $drivers
+}
+
+proc leaf_loads {pin} {
+  set loads {}
+  foreach object [get_fanout -from $pin -flat -pin_levels 1] {
+    if {[get_property $object direction] eq "input" && ![is_port $object]} {
+      lappend loads $object
+    }
+  }
+  return $loads
 }
 
 # BLOCK PORTS
@@ -52,29 +144,6 @@ proc at_block_port {hier_pin} {
   return [expr {[llength [get_ports -quiet $net]] > 0}]
 }
 
-# ARRIVAL AND SLACK
-# Worst arrival and worst slack at the driver. A top-level input has the block's own
-# input budget, and its slack is left out of the table.
-proc timing_of {driver} {
-  global input_max
-  set pin [get_pins -quiet $driver]
-  if {$pin eq ""} {
-    set port [get_ports -quiet $driver]
-    if {$port eq ""} {
-      return {}
-    }
-    return [list $input_max inf]
-  }
-  set rise [get_property $pin arrival_max_rise]
-  set fall [get_property $pin arrival_max_fall]
-  set slack [get_property $pin slack_max]
-  if {![string is double -strict $rise] || ![string is double -strict $fall]
-      || ![string is double -strict $slack] || abs($slack) > 1e6} {
-    return {}
-  }
-  return [list [expr {max($rise, $fall)}] $slack]
-}
-
 # DECLARED PORTS
 set declared [dict create]
 set ports_file [open $::env(BUDGET_PORTS)]
@@ -85,16 +154,22 @@ foreach line [split [read $ports_file] "\n"] {
 }
 close $ports_file
 
-# UNIT PORTS
-# Every bit of a port is timed in every instance of its unit. An input is given the
-# latest arrival, an output the earliest required time, each less the wire between.
-set budget [dict create]
-foreach cell [get_cells -hierarchical *] {
-  regexp {^[^$]+} [get_property $cell ref_name] module
-  if {[lsearch -exact $units $module] < 0} {
-    continue
-  }
-  set parent [file dirname [get_full_name $cell]]
+# PORT BITS
+# Every bit of a port is timed in every instance of its unit, at the loads inside the
+# unit for an input and at the driver and the loads outside for an output. A port
+# keeps the latest arrival, the earliest required time and the worst slack of its
+# bits, apart from the bits on ports of tev_top, and the bit with the worst slack for
+# the path search below.
+set bits {}
+set port_slack [dict create]
+set timing [dict create]
+set blocked [dict create]
+set worst_bit [dict create]
+set exit_keys [dict create]
+set exit_arrival [dict create]
+set entry_keys [dict create]
+dict for {instance cell} $unit_cells {
+  set module [dict get $module_of $instance]
   foreach hier_pin [get_pins -of_objects $cell] {
     # The hierarchical reader appends a number to a pin whose name a net of the parent
     # also has. No unit port ends in a number.
@@ -109,43 +184,358 @@ foreach cell [get_cells -hierarchical *] {
       puts "budget: [get_full_name $hier_pin] is no $direction of $module, left out"
       continue
     }
-    if {[catch {timing_of [driver_of $hier_pin $parent]} timing]} {
-      puts "budget: [get_full_name $hier_pin]: $timing"
-      continue
-    }
-    if {$timing eq ""} {
-      continue
-    }
-    lassign $timing arrival slack
-    set allowance [expr {[at_block_port $hier_pin] ? 0.0 : $wire}]
+    set key [list $module $base $direction]
+    set block [at_block_port $hier_pin]
+    set boundary {}
     if {$direction eq "input"} {
-      set delay [expr {$arrival + $allowance}]
-      set key "$module $base input"
+      foreach load [leaf_loads $hier_pin] {
+        if {[pin_owner $load] eq $instance} {
+          lappend boundary $load
+        }
+      }
+      set loads $boundary
     } else {
-      set delay [expr {$period - ($arrival + $slack - $allowance)}]
-      set key "$module $base output"
-    }
-    if {[dict exists $budget $key]} {
-      lassign [dict get $budget $key] worst_delay worst_slack
-      set delay [expr {max($delay, $worst_delay)}]
-      if {$worst_slack ne "inf" && ($slack eq "inf" || $worst_slack < $slack)} {
-        set slack $worst_slack
+      foreach driver [leaf_drivers $hier_pin] {
+        if {[pin_owner $driver] eq $instance} {
+          lappend boundary $driver
+        }
+      }
+      set loads {}
+      foreach load [leaf_loads $hier_pin] {
+        if {[pin_owner $load] ne $instance} {
+          lappend loads $load
+        }
       }
     }
-    dict set budget $key [list $delay $slack]
+    set arrival [worst_arrival $boundary]
+    set required [earliest_required $loads]
+    set slack [worst_slack $loads]
+    if {$arrival eq ""} {
+      continue
+    }
+    if {$block && $direction eq "output" && $required eq ""} {
+      set slack [expr {$period - $output_max - $arrival}]
+    }
+    foreach pin $boundary {
+      if {$direction eq "output"} {
+        dict lappend exit_keys [get_full_name $pin] $key
+        dict set exit_arrival [get_full_name $pin] $arrival
+      } else {
+        dict lappend entry_keys [get_full_name $pin] $key
+      }
+    }
+    lappend bits [list $key $hier_pin $block $arrival]
+    if {$slack ne "" && (![dict exists $port_slack $key] || $slack < [dict get $port_slack $key])} {
+      dict set port_slack $key $slack
+    }
+    if {$block} {
+      dict set blocked $key 1
+    } else {
+      if {![dict exists $timing $key]} {
+        dict set timing $key [list $arrival $required $slack]
+      }
+      lassign [dict get $timing $key] latest earliest worst
+      set latest [expr {max($latest, $arrival)}]
+      if {$required ne "" && ($earliest eq "" || $required < $earliest)} {
+        set earliest $required
+      }
+      if {$slack ne "" && ($worst eq "" || $slack < $worst)} {
+        set worst $slack
+      }
+      dict set timing $key [list $latest $earliest $worst]
+    }
+    if {$slack ne "" && (![dict exists $worst_bit $key]
+                         || $slack < [lindex [dict get $worst_bit $key] 1])} {
+      dict set worst_bit $key [list $hier_pin $slack $boundary $block]
+    }
+  }
+}
+puts "budget: [llength $bits] timed port bits of [dict size $worst_bit] ports\
+  ([expr {[clock seconds] - $started}] s)"
+
+# CROSSINGS
+# Splits a path at every change of owner. Glue logic belongs to the wire, a top-level
+# port to the fixed budget of tev_top, and a path between two registers outside the
+# units crosses no unit. Returns the crossings as index pairs into the path points,
+# the last point before and the first point after each.
+proc path_crossings {pins} {
+  global glue_registers
+  set crossings {}
+  set current ""
+  set current_index -1
+  set index 0
+  foreach pin $pins {
+    set owner [expr {[is_port $pin] ? "port" : [pin_owner $pin]}]
+    if {$owner ne ""} {
+      if {$current ne "" && $owner ne $current && $current ne "port" && $owner ne "port"
+          && !([dict exists $glue_registers $current] && [dict exists $glue_registers $owner])} {
+        lappend crossings [list $current_index $index]
+      }
+      set current $owner
+      set current_index $index
+    }
+    incr index
+  }
+  return $crossings
+}
+
+# SPLIT
+# The worst path through each port gives the number of crossings k of the port's
+# paths and which crossing j the port is. A path runs from s0 (the input delay of a
+# port of tev_top, else the clock edge) to R (the required time at a port of tev_top,
+# else the period, so that the setup time counts as logic), with L = R - s0 - slack of
+# logic. Its spare time S = slack - k W is shared among the segments between the
+# crossings: half in proportion to their logic delay (a factor 1 + S / 2L on every
+# delay) and half in equal parts of S / 2(k + 1). A path with less slack than its
+# wires (S < 0) has every delay scaled by 1 + S / L instead. A port whose worst path
+# crosses to no other unit keeps the timing it has.
+set split [dict create]
+set searched_paths {}
+set crossing_counts [dict create]
+set searched [clock seconds]
+dict for {key worst} $worst_bit {
+  lassign $worst hier_pin slack boundary block
+  set direction [lindex $key 2]
+  set path_ends [find_timing_paths -through $hier_pin -path_delay max -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    puts "budget: no path through [get_full_name $hier_pin]"
+    continue
+  }
+  set path_end [lindex $path_ends 0]
+  set pins {}
+  set arrivals {}
+  foreach point [get_property $path_end points] {
+    lappend pins [get_property $point pin]
+    lappend arrivals [get_property $point arrival]
+  }
+  set path_slack [get_property $path_end slack]
+  set start [expr {[is_port [lindex $pins 0]] ? [lindex $arrivals 0] : 0.0}]
+  set end [expr {[is_port [lindex $pins end]] ? [lindex $arrivals end] + $path_slack : $period}]
+  set crossings [path_crossings $pins]
+  set names {}
+  foreach pin $boundary {
+    lappend names [get_full_name $pin]
+  }
+  set side [expr {$direction eq "input" ? 1 : 0}]
+  set number 0
+  set found 0
+  foreach pair $crossings {
+    incr number
+    if {[lsearch -exact $names [get_full_name [lindex $pins [lindex $pair $side]]]] >= 0} {
+      set found $number
+      break
+    }
+  }
+  if {!$found} {
+    if {!$block} {
+      puts "budget: the worst path through [get_full_name $hier_pin] crosses no unit there"
+    }
+    dict set split $key {}
+    continue
+  }
+  set count [llength $crossings]
+  dict set split $key [list $found $count $start $end]
+  lappend searched_paths [list $pins $arrivals $crossings]
+  dict lappend crossing_counts $count $key
+}
+puts "budget: [dict size $split] path searches ([expr {[clock seconds] - $searched}] s)"
+foreach count [lsort -integer [dict keys $crossing_counts]] {
+  puts "budget: [llength [dict get $crossing_counts $count]] ports on paths of $count crossings"
+}
+
+# Budget time of the sending side of crossing j of k, from the arrival and slack
+# there, on a path from s0 to R. The receiving side is W later. On a path between two
+# registers every crossing moves later by the clock insertion delay of a unit, which
+# layout adds to the launching register and gives back at the capturing one.
+proc share {arrival slack number count start end} {
+  global period wire insertion
+  if {$arrival < $start} {
+    set start 0.0
+  }
+  if {$arrival + $slack > $end + 1e-6} {
+    set end $period
+  }
+  # An SRAM input has a negative setup time, so the logic is at least the arrival.
+  set logic [expr {max($end - $start - $slack, $arrival - $start, 0.01)}]
+  set spare [expr {$slack - $count * $wire}]
+  if {$spare >= 0} {
+    set scale [expr {1.0 + $spare / (2.0 * $logic)}]
+    set equal [expr {$spare / (2.0 * ($count + 1))}]
+  } else {
+    set scale [expr {1.0 + $spare / $logic}]
+    set equal 0.0
+  }
+  set shift [expr {$start == 0.0 && $end == $period ? $insertion : 0.0}]
+  return [expr {$start + ($arrival - $start) * $scale + $number * $equal + ($number - 1) * $wire
+                + $shift}]
+}
+
+# PORT BUDGET
+# A port gets its share from its latest arrival and its earliest required time, on a
+# path like its worst one, but never an input arrival earlier than its latest arrival
+# plus W, nor an output deadline later than its earliest required time less W. Bits on
+# ports of tev_top get the block's fixed budget, and an output that nothing outside
+# its unit reads must be valid by the period less W.
+set arrive [dict create]
+set leave [dict create]
+foreach key [lsort -unique [concat [dict keys $timing] [dict keys $blocked]]] {
+  set direction [lindex $key 2]
+  set times {}
+  if {[dict exists $blocked $key]} {
+    lappend times [expr {$direction eq "input" ? $input_max : $period - $output_max}]
+  }
+  if {[dict exists $timing $key]} {
+    lassign [dict get $timing $key] arrival required slack
+    set parameters [expr {[dict exists $split $key] ? [dict get $split $key] : "none"}]
+    if {$required eq ""} {
+      lappend times [expr {$direction eq "input" ? $arrival + $wire : $period - $wire}]
+    } elseif {$parameters eq ""} {
+      lappend times [expr {$direction eq "input" ? $arrival : $required}]
+    } elseif {$parameters eq "none"} {
+      lappend times [expr {$direction eq "input" ? $arrival + $wire : $required - $wire}]
+    } else {
+      set time [share $arrival [expr {$required - $arrival}] {*}$parameters]
+      if {$direction eq "input"} {
+        lappend times [expr {max($time + $wire, $arrival + $wire)}]
+      } else {
+        lappend times [expr {min($time, $required - $wire)}]
+      }
+    }
+  }
+  if {$direction eq "input"} {
+    dict set arrive $key [tcl::mathfunc::max {*}$times]
+  } else {
+    dict set leave $key [tcl::mathfunc::min {*}$times]
+  }
+}
+dict for {declaration unused} $declared {
+  lassign $declaration module direction base
+  set key [list $module $base $direction]
+  if {$direction eq "output" && ![dict exists $leave $key]} {
+    puts "budget: $module $base drives nothing outside its unit"
+    dict set leave $key [expr {$period - $wire}]
   }
 }
 
-# TABLE
-set out [open $::env(BUDGET_OUT) w]
-foreach key [lsort [dict keys $budget]] {
-  lassign $key module port direction
-  lassign [dict get $budget $key] delay slack
-  if {$slack ne "inf"} {
-    set slack [format %.2f $slack]
-  } else {
-    set slack -
+# CONNECTIONS
+# The sources of every input bit, back through the glue logic to the output bits of
+# other units. The glue delay between them is bounded by the difference of their
+# arrivals. Registers outside the units and ports of tev_top end the search.
+proc glue_sources {driver} {
+  global exit_keys glue_registers
+  set name [get_full_name $driver]
+  if {[dict exists $exit_keys $name]} {
+    return [list $name]
   }
-  puts $out [format "%s %s %s %.2f %s" $module $port $direction $delay $slack]
+  if {[pin_owner $driver] ne "" || [dict exists $glue_registers [file dirname $name]]} {
+    return {}
+  }
+  set sources {}
+  foreach pin [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction==input"] {
+    foreach source [leaf_drivers $pin] {
+      lappend sources {*}[glue_sources $source]
+    }
+  }
+  return $sources
+}
+
+set connections {}
+foreach bit $bits {
+  lassign $bit key hier_pin block arrival
+  if {[lindex $key 2] ne "input" || $block} {
+    continue
+  }
+  foreach driver [leaf_drivers $hier_pin] {
+    foreach name [lsort -unique [glue_sources $driver]] {
+      set glue [expr {max(0.0, $arrival - [dict get $exit_arrival $name])}]
+      foreach source_key [lsort -unique [dict get $exit_keys $name]] {
+        lappend connections [list $source_key $key $glue]
+      }
+    }
+  }
+}
+set connections [lsort -unique $connections]
+
+# SUM OF THE BUDGETS
+# Along any path the budgets of its segments and the wire add up to at most the
+# period when every input arrives no earlier than W and the glue delay after the
+# deadline of each output that drives it. A connection that misses this, because its
+# two ports took their budgets from different paths, is closed by moving both ports
+# by half of the difference. Moving an arrival later or a deadline earlier only helps
+# the other connections of that port, so one pass closes every connection.
+set closed 0
+set widest 0.0
+foreach connection $connections {
+  lassign $connection source_key key glue
+  set gap [expr {[dict get $leave $source_key] + $wire + $glue - [dict get $arrive $key]}]
+  if {$gap > 1e-6} {
+    puts [format "budget: %s to %s closed by %.3f ns" $source_key $key $gap]
+    incr closed
+    set widest [expr {max($widest, $gap)}]
+    dict set arrive $key [expr {[dict get $arrive $key] + $gap / 2}]
+    dict set leave $source_key [expr {[dict get $leave $source_key] - $gap / 2}]
+  }
+}
+puts [format "budget: %d connections between ports, %d closed by up to %.3f ns" \
+  [llength $connections] $closed $widest]
+
+# TABLE
+# Delays are rounded up to 10 ps, which only tightens them, and the sum is checked
+# again on the rounded figures.
+proc round_up {value} {
+  return [expr {ceil($value * 100.0 - 1e-6) / 100.0}]
+}
+set delays [dict create]
+dict for {key time} $arrive {
+  dict set delays $key [round_up $time]
+}
+dict for {key time} $leave {
+  dict set delays $key [round_up [expr {$period - $time}]]
+}
+foreach connection $connections {
+  lassign $connection source_key key glue
+  set gap [expr {$period - [dict get $delays $source_key] + $wire + $glue
+                 - [dict get $delays $key]}]
+  if {$gap > 1e-6} {
+    error [format "budget: %s to %s is %.3f ns past the period" $source_key $key $gap]
+  }
+}
+# The same sum along the worst path of every port, with the glue delay it has.
+set worst_sum -1e9
+foreach searched $searched_paths {
+  lassign $searched pins arrivals crossings
+  set sum 0.0
+  foreach pair $crossings {
+    lassign $pair exit entry
+    set exit_name [get_full_name [lindex $pins $exit]]
+    set entry_name [get_full_name [lindex $pins $entry]]
+    if {![dict exists $exit_keys $exit_name] || ![dict exists $entry_keys $entry_name]} {
+      continue
+    }
+    set glue [expr {[lindex $arrivals $entry] - [lindex $arrivals $exit]}]
+    set gaps {}
+    foreach source_key [dict get $exit_keys $exit_name] {
+      foreach key [dict get $entry_keys $entry_name] {
+        lappend gaps [expr {$period - [dict get $delays $source_key] + $wire + $glue
+                            - [dict get $delays $key]}]
+      }
+    }
+    set sum [expr {$sum + [tcl::mathfunc::max {*}$gaps]}]
+  }
+  set worst_sum [expr {max($worst_sum, $sum)}]
+}
+if {$worst_sum > 1e-6} {
+  error [format "budget: a worst path adds up to %.3f ns past the period" $worst_sum]
+}
+puts [format "budget: the worst path of every port fits the period, the fullest with %.3f ns left"\
+  [expr {max(0.0, -$worst_sum)}]]
+
+set out [open $::env(BUDGET_OUT) w]
+foreach key [lsort [dict keys $delays]] {
+  lassign $key module port direction
+  set slack [expr {[dict exists $port_slack $key]
+                    ? [format %.2f [dict get $port_slack $key]] : "-"}]
+  puts $out [format "%s %s %s %.2f %s" $module $port $direction [dict get $delays $key] $slack]
 }
 close $out
+puts "budget: [dict size $delays] ports written ([expr {[clock seconds] - $started}] s)"
