@@ -14,7 +14,7 @@ space := $(subst ,, )
 
 export BUILD_DIR := $(BUILD)
 
-.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta budget gls pnr clean
+.PHONY: help lint test coverage elab model formal mutants mutants-ci synth sta budget gls pnr pnr-top clean
 
 help:
 	@echo "make lint        Verilator -Wall and slang on rtl/tev.f (TOP=$(TOP)), Verible format check"
@@ -32,6 +32,7 @@ help:
 	@echo "make budget      port delays of every unit of make pnr from the make synth netlist, into syn/port_budget.txt"
 	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
 	@echo "make pnr         ORFS layout of every unit (UNIT="name ..." picks one or more) with syn/pnr.mk, in $(BUILD)/pnr/UNIT"
+	@echo "make pnr-top     timing of tev_top at both corners from models of the units in PNR_TOP_DIR (default $(BUILD)/pnr), in $(BUILD)/pnr-top"
 	@echo "make clean       remove $(BUILD)/"
 
 # LINT
@@ -169,6 +170,17 @@ pnr:
 	done; \
 	syn/pnr_report.sh $(addprefix $(abspath $(BUILD))/pnr/,$(UNIT)) || status=1; \
 	exit $$status
+
+# ASSEMBLED TIMING
+# Timing of tev_top from a model of every routed unit of make pnr in PNR_TOP_DIR and
+# the glue logic of the make synth netlist, in PNR_TOP_OUT. PNR_TOP_SYNTH_UNITS=1
+# times the units without a layout from their synthesized netlists, for debugging,
+# and fails all the same.
+PNR_TOP_DIR ?= $(abspath $(BUILD))/pnr
+PNR_TOP_OUT ?= $(abspath $(BUILD))/pnr-top
+pnr-top:
+	@test -s "$(SYNTH_NETLIST)" || { echo "pnr-top: no netlist, run make synth first"; exit 1; }
+	TOP_UNITS="$(PNR_UNITS)" syn/top_timing.sh $(SYNTH_NETLIST) $(abspath $(PNR_TOP_DIR)) $(abspath $(PNR_TOP_OUT))
 
 clean:
 	rm -rf $(BUILD)

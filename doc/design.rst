@@ -1413,12 +1413,58 @@ trigger log) must be valid by 12.0 ns. The last column of the table is the slack
 the port in the whole block. The budget assumes that each unit is as fast after its
 own layout as in the synthesized block, less the shares above, and the table must be
 written again (``make synth``, then ``make budget``) when the RTL of a unit changes
-its timing.
+its timing. ``make pnr-top`` checks the sum on the routed units (Assembled timing).
 
 The reset of a unit comes from a flop of the reset synchronizer in ``tev_top``, so it
 keeps the fixed budget and its recovery and removal checks are timed. The only
 timing exception is at ``tev_top``, where ``rst_n`` enters through the synchronizer
 and is a false path.
+
+Assembled timing
+~~~~~~~~~~~~~~~~
+
+``make pnr-top`` times ``tev_top`` as it would be assembled from the routed units, so
+that the budgets of two units are checked against each other. It reads the final
+database, parasitics and SDC of every unit from ``PNR_TOP_DIR`` (``build/pnr`` by
+default) and writes a Liberty model of it at each corner with OpenSTA's
+``write_timing_model`` (``syn/unit_models.tcl``), in ``build/pnr-top/models``. It
+then times the ``make synth`` netlist of ``tev_top`` with every instance of a routed
+unit linked to its model, the twelve link receivers and the twelve injector lanes
+among them (``syn/top_timing.sh``, ``syn/top_timing.tcl``). The glue outside the
+units (the window logic of the injector, the reset synchronizers and two gates in
+``tev_top``) stays in standard cells, before placement and without parasitics. The
+constraints are those of ``tev_top`` in ``syn/constraint.sdc``, with the fixed budget
+on its own ports.
+
+A model is written with the unit's propagated clock tree, so its clock-to-output
+arcs hold the insertion delay and its setup and hold arcs are measured at the clock
+pin. At the top the clock reaches every unit at the edge, with no tree of its own,
+and the clock skew between units is part of the wire allowance. The writer sets the
+port delays and loads of the unit's SDC aside, so the budget does not enter the
+model, but the driving cell of the inputs stays and sets their slew. We noted three
+limits of the writer and work around them:
+
+- With both corners loaded, the fast model took its clock-to-output delays from the
+  slow corner, so every corner is written in a run of its own.
+- A model has one delay per arc, the latest, which would time hold at the next unit
+  from the latest clock-to-output. The earliest delay of every output from a
+  register and from an input is measured in the same run and written beside the
+  model, and the top sets it as the minimum delay of those arcs.
+- The setup and hold arcs are single values, taken with the input slew of the
+  driving cell in the unit's SDC rather than that of the driver at the top.
+
+Every crossing of a path between two units, or between a unit and a register outside
+the units, gets the wire allowance of 0.5 ns as a maximum delay on the last net
+before the receiving pin, with the crossings counted as in ``make budget``. The
+allowance is not applied to hold, since a longer wire would only help it. The block
+signs off when every unit has a layout and a model, no setup or hold slack is
+negative at the slow or the fast corner, no endpoint is unconstrained, and every
+unit input that another unit drives ends in a check or an arc of its model. The
+script prints one row per corner and lists the worst paths with the units they
+cross in ``build/pnr-top``. ``PNR_TOP_SYNTH_UNITS=1`` times the units that have no
+layout from their synthesized netlists, with ideal clocks and without their
+recovery and removal checks, to see the paths between them, and the check then
+fails all the same.
 
 Layout per unit
 ~~~~~~~~~~~~~~~

@@ -1,0 +1,300 @@
+# Timing of tev_top from the models of its routed units and its own glue logic at one
+# corner, run by OpenSTA.
+set corner $::env(TOP_CORNER)
+set out $::env(TOP_OUT)
+foreach lib $::env(TOP_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(TOP_NETLIST)
+link_design tev_top
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+set wire $::env(TOP_WIRE)
+set units $::env(TOP_UNITS)
+
+# Units timed from their synthesized netlists have no reset tree, so their recovery
+# and removal checks are left out.
+if {$::env(TOP_SYNTHESIZED) ne ""} {
+  set sta_recovery_removal_checks_enabled 0
+}
+
+# OWNERS
+# A pin belongs to a unit instance (the model cell itself, or a cell inside a unit
+# that is timed from its netlist), to a register outside the units, or to the glue
+# logic between them, given as "".
+set unit_cells [dict create]
+set module_of [dict create]
+foreach cell [get_cells -hierarchical *] {
+  regexp {^[^$]+} [get_property $cell ref_name] module
+  if {[lsearch -exact $units $module] >= 0} {
+    dict set unit_cells [get_full_name $cell] $cell
+    dict set module_of [get_full_name $cell] $module
+  }
+}
+set glue_registers [dict create]
+set owner_cache [dict create]
+
+proc instance_owner {instance} {
+  global module_of glue_registers owner_cache
+  if {[dict exists $owner_cache $instance]} {
+    return [dict get $owner_cache $instance]
+  }
+  set owner ""
+  set prefix ""
+  foreach part [split $instance /] {
+    set prefix [expr {$prefix eq "" ? $part : "$prefix/$part"}]
+    if {[dict exists $module_of $prefix]} {
+      set owner $prefix
+      break
+    }
+  }
+  if {$owner eq "" && [dict exists $glue_registers $instance]} {
+    set owner $instance
+  }
+  dict set owner_cache $instance $owner
+  return $owner
+}
+foreach cell [all_registers -cells] {
+  set name [get_full_name $cell]
+  if {[instance_owner $name] eq ""} {
+    dict set glue_registers $name 1
+    dict unset owner_cache $name
+  }
+}
+
+proc is_port {object} {
+  return [expr {[string first "/" [get_full_name $object]] < 0}]
+}
+
+proc pin_owner {pin} {
+  if {[is_port $pin]} {
+    return "port"
+  }
+  return [instance_owner [file dirname [get_full_name $pin]]]
+}
+
+proc leaf_drivers {pin} {
+  set drivers {}
+  foreach object [get_fanin -to $pin -flat -pin_levels 1] {
+    set direction [get_property $object direction]
+    if {[is_port $object] ? $direction eq "input" : $direction eq "output"} {
+      lappend drivers $object
+    }
+  }
+  return $drivers
+}
+
+proc leaf_loads {pin} {
+  set loads {}
+  foreach object [get_fanout -from $pin -flat -pin_levels 1] {
+    if {![is_port $object] && [get_property $object direction] eq "input"} {
+      lappend loads $object
+    }
+  }
+  return $loads
+}
+
+# Owners of the sources of a driver, back through the glue logic.
+set sources_cache [dict create]
+proc source_owners {driver} {
+  global sources_cache
+  set name [get_full_name $driver]
+  if {[dict exists $sources_cache $name]} {
+    return [dict get $sources_cache $name]
+  }
+  set owners [pin_owner $driver]
+  if {$owners eq ""} {
+    foreach pin [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction==input"] {
+      foreach source [leaf_drivers $pin] {
+        lappend owners {*}[source_owners $source]
+      }
+    }
+    set owners [lsort -unique $owners]
+  }
+  dict set sources_cache $name $owners
+  return $owners
+}
+
+# RECEIVING PINS
+# The input pins of every unit, with the pins that load them (the model pin itself, or
+# the cells behind a hierarchical pin), and the data pins of the registers outside the
+# units.
+set receivers {}
+dict for {instance cell} $unit_cells {
+  set hierarchical [get_property $cell is_hierarchical]
+  foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+    if {$hierarchical} {
+      set loads {}
+      foreach load [leaf_loads $pin] {
+        if {[pin_owner $load] eq $instance} {
+          lappend loads $load
+        }
+      }
+    } else {
+      set loads [list $pin]
+    }
+    lappend receivers [list $instance $pin $loads]
+  }
+}
+foreach pin [all_registers -data_pins] {
+  set owner [pin_owner $pin]
+  if {[dict exists $glue_registers $owner]} {
+    lappend receivers [list $owner $pin [list $pin]]
+  }
+}
+
+# WIRE ALLOWANCE
+# Every crossing between two units, or between a unit and a register outside the
+# units, gets W on the last net before the receiving pin, as make budget counts them.
+# Glue logic on the way is timed as it is, and ports of tev_top keep their fixed
+# budget. The allowance is a maximum delay only, since a longer wire would help hold.
+set wired 0
+set crossing_inputs {}
+foreach receiver $receivers {
+  lassign $receiver owner pin loads
+  set drivers [leaf_drivers $pin]
+  if {[llength $drivers] == 0} {
+    continue
+  }
+  set driver [lindex $drivers 0]
+  set crossing 0
+  foreach source [source_owners $driver] {
+    if {$source ne $owner && $source ne "port"
+        && !([dict exists $glue_registers $source] && [dict exists $glue_registers $owner])} {
+      set crossing 1
+    }
+  }
+  if {!$crossing} {
+    continue
+  }
+  foreach load $loads {
+    set_assigned_delay -net -max -from $driver -to $load $wire
+    incr wired
+  }
+  if {[dict exists $module_of $owner]} {
+    lappend crossing_inputs [list $owner $pin $loads]
+  }
+}
+puts "TOP $corner wire_allowance $wired loads"
+
+# EARLIEST OUTPUTS
+# A model has the latest delay of each arc only. Hold is timed with the earliest
+# delay of each output of the routed unit, from a register and from an input, which
+# make pnr-top writes beside the model.
+set earliest_arcs 0
+set unused [dict create]
+dict for {instance cell} $unit_cells {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set pins [dict create]
+  foreach pin [get_pins -of_objects $cell] {
+    dict set pins [file tail [get_full_name $pin]] $pin
+  }
+  set file [open $::env(TOP_MODELS)/[dict get $module_of $instance]_$corner.lib.min]
+  foreach line [split [read $file] "\n"] {
+    if {[llength $line] != 3} {
+      continue
+    }
+    lassign $line source port delay
+    set to [dict get $pins $port]
+    if {$source eq "unused"} {
+      dict set unused [get_full_name $to] 1
+      continue
+    }
+    foreach edge [get_timing_edges -to $to] {
+      set from [get_property $edge from_pin]
+      set from_name [file tail [get_full_name $from]]
+      if {($source eq "register") == ($from_name eq "clk")} {
+        set_assigned_delay -cell -min -from $from -to $to $delay
+        incr earliest_arcs
+      }
+    }
+  }
+  close $file
+}
+puts "TOP $corner earliest_arcs $earliest_arcs"
+
+# CHECKS
+# Every input of a unit that another unit or a register outside the units drives
+# must end in a check or an arc of its model, unless the unit reads nothing of it, and
+# no endpoint may be unconstrained outside the units timed from their netlists.
+set open_pins {}
+foreach receiver $crossing_inputs {
+  lassign $receiver owner pin loads
+  set timed [expr {[dict exists $unused [get_full_name $pin]] || [llength $loads] == 0}]
+  foreach load $loads {
+    if {[llength [get_timing_edges -from $load]] + [llength [get_timing_edges -to $load]] > 0} {
+      set timed 1
+      break
+    }
+  }
+  if {!$timed} {
+    lappend open_pins [get_full_name $pin]
+  }
+}
+check_setup -verbose -unconstrained_endpoints > $out/check_setup_$corner.rpt
+set file [open $out/check_setup_$corner.rpt]
+set unconstrained 0
+foreach line [split [read $file] "\n"] {
+  if {[regexp {^\s+(\S+)\s*$} $line -> name]} {
+    set owner [instance_owner [file dirname $name]]
+    if {$owner eq "" || ![dict exists $unit_cells $owner]
+        || ![get_property [dict get $unit_cells $owner] is_hierarchical]} {
+      incr unconstrained
+      puts "TOP $corner unconstrained $name"
+    }
+  }
+}
+close $file
+foreach name $open_pins {
+  puts "TOP $corner open $name"
+}
+puts "TOP $corner unconstrained_endpoints $unconstrained open_unit_inputs [llength $open_pins]"
+
+# SETUP AND HOLD
+# Worst slack, total negative slack and failing endpoints, and how many of those
+# fail on a path between two owners. The worst paths are listed with the units they
+# cross.
+proc crossings {path_end} {
+  set owners {}
+  foreach point [get_property $path_end points] {
+    set owner [pin_owner [get_property $point pin]]
+    if {$owner ne "" && $owner ne [lindex $owners end]} {
+      lappend owners $owner
+    }
+  }
+  return [join $owners " > "]
+}
+
+foreach {check delay} {setup max hold min} {
+  set failing 0
+  set between 0
+  set violators [open $out/${check}_violators_$corner.txt w]
+  foreach path_end [find_timing_paths -path_delay $delay -group_path_count 1000000 \
+                      -endpoint_path_count 1 -slack_max 0 -sort_by_slack] {
+    if {[get_property $path_end slack] < 0} {
+      incr failing
+      set via [crossings $path_end]
+      if {[string first " > " $via] >= 0} {
+        incr between
+      }
+      puts $violators [format "%.3f %s %s: %s" [get_property $path_end slack] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]] $via]
+    }
+  }
+  close $violators
+  set paths [open $out/${check}_crossings_$corner.txt w]
+  foreach path_end [find_timing_paths -path_delay $delay -group_path_count 20 \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    puts $paths [format "%.3f %s %s: %s" [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]] [crossings $path_end]]
+  }
+  close $paths
+  report_checks -path_delay $delay -group_path_count 20 -endpoint_path_count 1 \
+    -fields {slew cap fanout input_pin} -digits 3 > $out/${check}_paths_$corner.rpt
+  puts [format "TOP %s %s worst_slack %.3f ns tns %.3f ns failing_endpoints %d between_units %d" \
+    $corner $check [sta::worst_slack -$delay] [sta::total_negative_slack -$delay] $failing $between]
+}

@@ -55,6 +55,7 @@ the coverage target is missed. `make test` runs the same tests without coverage.
 | `make gls` | the `make synth` netlist with the PDK's cell and SRAM models: the reset test from X in Icarus, the cell test `gls_cells` in Icarus and Verilator, then `top_smoke` and `top_reset_traffic` in Verilator (outside CI, about 11 minutes) |
 | `make budget` | the port delays of every laid-out unit from the timing of the `make synth` netlist, into `syn/port_budget.txt` (`syn/budget.sh`, outside CI) |
 | `make pnr` | OpenROAD-flow-scripts layout of each unit of `tev_top` alone (`UNIT=` selects one or more) with `syn/pnr.mk` and `syn/constraint.sdc` to routing and the final reports, then `syn/pnr_report.sh`, one row per unit (outside CI, from under an hour to several hours a unit) |
+| `make pnr-top` | timing of `tev_top` at the slow and fast corners from a timing model of every routed unit of `make pnr` (`PNR_TOP_DIR`) and its own glue logic, with 0.5 ns of wire between units, one row per corner (`syn/top_timing.sh`, outside CI) |
 | `make coverage` | every test of `make test` with line coverage and the cover points of the RTL and the testbenches |
 
 `.ci/run` checks the tools of the machine image, installs the Debian packages it
