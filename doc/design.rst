@@ -1438,11 +1438,13 @@ on its own ports.
 
 A model is written with the unit's propagated clock tree, so its clock-to-output
 arcs hold the insertion delay and its setup and hold arcs are measured at the clock
-pin. At the top the clock reaches every unit at the edge, with no tree of its own,
-and the clock skew between units is part of the wire allowance. The writer sets the
+pin. At the top the clock is propagated and reaches every unit at the edge, with no
+tree of its own, and the clock skew between units is part of the wire allowance. The
+clock tree arcs that the writer adds to the clock pin are used by OpenSTA only with
+ideal clocks, so they do not enter. The writer sets the
 port delays and loads of the unit's SDC aside, so the budget does not enter the
-model, but the driving cell of the inputs stays and sets their slew. We noted three
-limits of the writer and work around them:
+model, but the driving cell of the inputs stays and sets their slew. The writer has
+three limits, and the first two are worked around:
 
 - With both corners loaded, the fast model took its clock-to-output delays from the
   slow corner, so every corner is written in a run of its own.
@@ -1451,7 +1453,8 @@ limits of the writer and work around them:
   register and from an input is measured in the same run and written beside the
   model, and the top sets it as the minimum delay of those arcs.
 - The setup and hold arcs are single values, taken with the input slew of the
-  driving cell in the unit's SDC rather than that of the driver at the top.
+  driving cell in the unit's SDC rather than that of the driver at the top, which
+  the wire allowance has to cover.
 
 Every crossing of a path between two units, or between a unit and a register outside
 the units, gets the wire allowance of 0.5 ns as a maximum delay on the last net
@@ -1459,11 +1462,12 @@ before the receiving pin, with the crossings counted as in ``make budget``. The
 allowance is not applied to hold, since a longer wire would only help it. The block
 signs off when every unit has a layout and a model, no setup or hold slack is
 negative at the slow or the fast corner, no endpoint is unconstrained, and every
-unit input that another unit drives ends in a check or an arc of its model. The
+unit input that another unit drives, and that the unit reads, ends in a check or an
+arc of its model. The
 script prints one row per corner and lists the worst paths with the units they
 cross in ``build/pnr-top``. ``PNR_TOP_SYNTH_UNITS=1`` times the units that have no
-layout from their synthesized netlists, with ideal clocks and without their
-recovery and removal checks, to see the paths between them, and the check then
+layout from their synthesized netlists, with ideal clocks and without recovery and
+removal checks on standard cells, to see the paths between them, and the check then
 fails all the same.
 
 Layout per unit
