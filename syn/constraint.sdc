@@ -30,10 +30,10 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 
 # UNIT BUDGET
 # A unit laid out alone takes the maximum delay of each port from syn/port_budget.txt,
-# which syn/budget.sh derives from the timing of the whole block: an input arrives when
-# the other unit's logic delivers it, and an output leaves the other unit the time its
-# logic needs, each with 0.5 ns of wire between the units. A port that no timed path
-# crosses keeps the budget of tev_top. The minimum delays stay those above.
+# which syn/budget.sh derives from the timing of the whole block by sharing the slack
+# of every path between units among its segments, with 0.5 ns of wire at each
+# crossing. A port that no timed path crosses keeps the budget of tev_top. The minimum
+# delays stay those above.
 if { $::env(DESIGN_NAME) ne "tev_top" } {
   set ports_of [dict create]
   foreach port [concat $data_inputs [all_outputs]] {
