@@ -94,6 +94,10 @@ else
 fi
 for unit in "${modeled[@]}"; do
   grep -Eq "^\s+$unit\s" "$out/tev_top.v" || { echo "pnr-top: no instance of $unit in $netlist"; exit 1; }
+  if grep -Eq "^module \\\\?$unit[ (]" "$out/tev_top.v"; then
+    echo "pnr-top: $netlist defines a module $unit, which would hide its model"
+    exit 1
+  fi
 done
 
 # CORNERS
