@@ -6,6 +6,7 @@ module tev_link_rx #(
     parameter type link_pos_t = tev_pkg::link_pos_t,
     parameter type link_cur_t = tev_pkg::link_cur_t,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
+    parameter type mem_wr_line_t = tev_pkg::mem_wr_line_t,
     parameter type next_wr_t = tev_pkg::next_wr_t,
     parameter type sec_close_t = tev_pkg::sec_close_t
 ) (
@@ -37,6 +38,7 @@ module tev_link_rx #(
     output mem_wr_req_t                                           mem_wr,
     input  logic                                                  mem_wr_ready,
     output logic                [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level,
+    output mem_wr_line_t                                          mem_line,
     // section close
     output logic                                                  close_valid,
     output sec_close_t                                            close,
@@ -208,10 +210,11 @@ module tev_link_rx #(
 
   // STORE
   tev_link_store #(
-      .Cfg         (Cfg),
-      .mem_wr_req_t(mem_wr_req_t),
-      .next_wr_t   (next_wr_t),
-      .sec_close_t (sec_close_t)
+      .Cfg          (Cfg),
+      .mem_wr_req_t (mem_wr_req_t),
+      .mem_wr_line_t(mem_wr_line_t),
+      .next_wr_t    (next_wr_t),
+      .sec_close_t  (sec_close_t)
   ) u_store (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -241,6 +244,7 @@ module tev_link_rx #(
       .mem_wr       (mem_wr),
       .mem_wr_ready (mem_wr_ready),
       .fifo_level   (fifo_level),
+      .mem_line     (mem_line),
       .close_valid  (close_valid),
       .close        (close),
       .close_ready  (close_ready)

@@ -2,6 +2,7 @@
 module tev_link_store #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
+    parameter type mem_wr_line_t = tev_pkg::mem_wr_line_t,
     parameter type next_wr_t = tev_pkg::next_wr_t,
     parameter type sec_close_t = tev_pkg::sec_close_t,
     localparam int unsigned LevelWidth = $clog2(Cfg.LineFifoDepth + 1)
@@ -38,6 +39,7 @@ module tev_link_store #(
     output mem_wr_req_t                          mem_wr,
     input  logic                                 mem_wr_ready,
     output logic                [LevelWidth-1:0] fifo_level,
+    output mem_wr_line_t                         mem_line,
     // section close
     output logic                                 close_valid,
     output sec_close_t                           close,
@@ -290,9 +292,11 @@ module tev_link_store #(
   assign sec_pages = claim_t'(sec_lines[SecLinesWidth-1:LineIdxWidth]) +
       claim_t'(sec_lines[LineIdxWidth-1:0] != '0);
 
-  assign mem_wr.page = needs_spare ? spare_head : head.close ? first_page : current_page;
-  assign mem_wr.line = head_first ? line_idx_t'(1) : head.close ? '0 : sec_lines[LineIdxWidth-1:0];
-  assign mem_wr.data = head.data;
+  page_t     write_page;
+  line_idx_t write_line;
+
+  assign write_page = needs_spare ? spare_head : head.close ? first_page : current_page;
+  assign write_line = head_first ? line_idx_t'(1) : head.close ? '0 : sec_lines[LineIdxWidth-1:0];
 
   assign line_accept = mem_wr_valid && mem_wr_ready;
   assign close_accept = line_accept && head.close;
@@ -425,6 +429,25 @@ module tev_link_store #(
 
   assign mem_wr_valid = write_valid;
   assign mem_wr.bank  = bank_t'(write_bank);
+
+  // PRESENTED LINE
+  // The arbiter selects the data of a granted line one cycle after its request. The
+  // address and entry of the head line are kept every cycle, taken or not. The entry
+  // is not reloaded before the end of the next cycle, because the FIFO was either full
+  // or had its write pointer elsewhere.
+  logic      [LinePtrWidth-1:0] presented_ptr;
+  page_t                        presented_page;
+  line_idx_t                    presented_line;
+
+  always_ff @(posedge clk) begin
+    presented_ptr  <= line_read_ptr;
+    presented_page <= write_page;
+    presented_line <= write_line;
+  end
+
+  assign mem_line.page = presented_page;
+  assign mem_line.line = presented_line;
+  assign mem_line.data = line_entry[presented_ptr].data;
 
   // The register follows the current page while no chain write is pending, so at a
   // crossing it keeps the page left behind without an enable from the arbiter's ready.
@@ -575,8 +598,31 @@ module tev_link_store #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(mem_wr))
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
+      mem_wr
+  ) && $stable(
+      write_page
+  ) && $stable(
+      write_line
+  ) && $stable(
+      head.data
+  ))
   else $error("tev_link_store: line write dropped or changed before it was taken");
+
+  // The line of a request is the head line of its cycle, with its data unchanged in
+  // the next.
+  assert property (mem_wr_valid |=> mem_line.page == $past(
+      write_page
+  ) && mem_line.line == $past(
+      write_line
+  ) && mem_line.data == $past(
+      head.data
+  ))
+  else $error("tev_link_store: presented line changed before the arbiter selected it");
+
+  assert property (mem_wr_valid |-> 32'(write_bank) ==
+                                    (32'(write_page) + 32'(write_line)) % Cfg.NumBanks)
+  else $error("tev_link_store: registered bank differs from that of the head line");
 
   assert property (mem_wr_valid == (head_valid && (!needs_spare || spare_count != '0) &&
                                     !((crossing || head.close) && next_pending)))

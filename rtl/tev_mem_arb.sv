@@ -2,20 +2,22 @@
 module tev_mem_arb #(
     parameter tev_pkg::tev_cfg_t Cfg = tev_pkg::TevCfgDefault,
     parameter type mem_wr_req_t = tev_pkg::mem_wr_req_t,
+    parameter type mem_wr_line_t = tev_pkg::mem_wr_line_t,
     parameter type mem_rd_req_t = tev_pkg::mem_rd_req_t,
     parameter type mem_rd_rsp_t = tev_pkg::mem_rd_rsp_t
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic        [               Cfg.NumLinks-1:0] wr_valid,
-    input  mem_wr_req_t                                   wr_req      [Cfg.NumLinks],
-    output logic        [               Cfg.NumLinks-1:0] wr_ready,
-    input  logic        [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level  [Cfg.NumLinks],
-    input  logic                                          rd_valid,
-    input  mem_rd_req_t                                   rd_req,
-    output logic                                          rd_ready,
-    output logic                                          rd_rsp_valid,
-    output mem_rd_rsp_t                                   rd_rsp
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic         [               Cfg.NumLinks-1:0] wr_valid,
+    input  mem_wr_req_t                                    wr_req      [Cfg.NumLinks],
+    output logic         [               Cfg.NumLinks-1:0] wr_ready,
+    input  logic         [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level  [Cfg.NumLinks],
+    input  mem_wr_line_t                                   wr_line     [Cfg.NumLinks],
+    input  logic                                           rd_valid,
+    input  mem_rd_req_t                                    rd_req,
+    output logic                                           rd_ready,
+    output logic                                           rd_rsp_valid,
+    output mem_rd_rsp_t                                    rd_rsp
 );
 
   import tev_pkg::*;
@@ -44,8 +46,8 @@ module tev_mem_arb #(
   if (BankSelWidth > BankWidth) begin : g_bank_field_check
     $error("tev_mem_arb: the bank field of a write is narrower than the bank number");
   end
-  if (Cfg.MemReadLatency != 3) begin : g_latency_check
-    $error("tev_mem_arb: the bank pipeline gives a read latency of 3");
+  if (Cfg.MemReadLatency != 4) begin : g_latency_check
+    $error("tev_mem_arb: the bank pipeline gives a read latency of 4");
   end
   if (Cfg.NumPages * Cfg.PageLines != Cfg.NumBanks * Cfg.BankRows) begin : g_size_check
     $error("tev_mem_arb: pages do not fill the banks");
@@ -118,14 +120,12 @@ module tev_mem_arb #(
   // BANK ARBITERS
   // Fullest line FIFO first, round robin among equals. A read goes ahead of the
   // writes when none targets its bank, or when it is ranked and no urgent write does.
-  logic       [NumLinks-1:0] bank_req     [NumBanks];
-  logic       [NumLinks-1:0] bank_eligible[NumBanks];
-  logic       [NumLinks-1:0] bank_pick    [NumBanks];
-  logic       [NumLinks-1:0] bank_grant   [NumBanks];
-  logic       [NumBanks-1:0] bank_read;
-  logic       [NumBanks-1:0] bank_write;
-  row_t                      write_row    [NumBanks];
-  line_data_t                write_data   [NumBanks];
+  logic [NumLinks-1:0] bank_req     [NumBanks];
+  logic [NumLinks-1:0] bank_eligible[NumBanks];
+  logic [NumLinks-1:0] bank_pick    [NumBanks];
+  logic [NumLinks-1:0] bank_grant   [NumBanks];
+  logic [NumBanks-1:0] bank_read;
+  logic [NumBanks-1:0] bank_write;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_arb
     always_comb begin
@@ -154,17 +154,6 @@ module tev_mem_arb #(
         (bank_req[bank] == '0 || (read_ranked && (bank_req[bank] & urgent) == '0));
     assign bank_write[bank] = active && bank_req[bank] != '0 && !bank_read[bank];
     assign bank_grant[bank] = bank_write[bank] ? bank_pick[bank] : '0;
-
-    always_comb begin
-      write_row[bank]  = '0;
-      write_data[bank] = '0;
-      for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (bank_pick[bank][link]) begin
-          write_row[bank]  = write_row[bank] | row_of(wr_req[link].page, wr_req[link].line);
-          write_data[bank] = write_data[bank] | wr_req[link].data;
-        end
-      end
-    end
   end
 
   always_comb begin
@@ -177,28 +166,68 @@ module tev_mem_arb #(
   assign rd_ready   = |bank_read;
   assign read_taken = rd_valid && rd_ready;
 
+  // DECISIONS
+  // Arbitration ends at these flops and the pins are selected from them in the next
+  // cycle, when every link drives the line it presented. The hold repair of the link
+  // inputs then lands on the short path into the pins and not on the arbiters.
+  logic      [NumBanks-1:0] decided_read;
+  logic      [NumBanks-1:0] decided_write;
+  logic      [NumLinks-1:0] decided_grant     [NumBanks];
+  row_t                     decided_read_row;
+  bank_sel_t                decided_read_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decided_read  <= '0;
+      decided_write <= '0;
+    end else begin
+      decided_read  <= bank_read;
+      decided_write <= bank_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decided_grant     <= bank_grant;
+    decided_read_row  <= row_of(rd_req.page, rd_req.line);
+    decided_read_bank <= read_bank;
+  end
+
+  // WRITE SELECT
+  row_t       write_row [NumBanks];
+  line_data_t write_data[NumBanks];
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_write_select
+    always_comb begin
+      write_row[bank]  = '0;
+      write_data[bank] = '0;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        if (decided_grant[bank][link]) begin
+          write_row[bank]  = write_row[bank] | row_of(wr_line[link].page, wr_line[link].line);
+          write_data[bank] = write_data[bank] | wr_line[link].data;
+        end
+      end
+    end
+  end
+
   // MACRO PINS
   logic       [NumBanks-1:0] pin_en;
   logic       [NumBanks-1:0] pin_we;
   row_t                      pin_addr [NumBanks];
   line_data_t                pin_wdata[NumBanks];
   line_data_t                bank_dout[NumBanks];
-  row_t                      read_row;
-
-  assign read_row = row_of(rd_req.page, rd_req.line);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pin_en <= '0;
     end else begin
-      pin_en <= bank_read | bank_write;
+      pin_en <= decided_read | decided_write;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      pin_we[bank]    <= bank_write[bank];
-      pin_addr[bank]  <= bank_read[bank] ? read_row : write_row[bank];
+      pin_we[bank]    <= decided_write[bank];
+      pin_addr[bank]  <= decided_read[bank] ? decided_read_row : write_row[bank];
       pin_wdata[bank] <= write_data[bank];
     end
   end
@@ -222,8 +251,8 @@ module tev_mem_arb #(
   // READ RETURN
   // DOUT is captured beside its bank, in a register clocked only in the cycle after
   // that bank was read, because the slow-corner clock to DOUT leaves no time to cross
-  // the die first. The bank select follows the captures. Pins, DOUT and capture give
-  // the three cycles.
+  // the die first. The bank select follows the captures. Decision, pins, DOUT and
+  // capture give the four cycles.
   logic       [NumBanks-1:0] pin_read;
   logic       [NumBanks-1:0] macro_read;
   bank_sel_t                 pin_read_bank;
@@ -237,14 +266,14 @@ module tev_mem_arb #(
       macro_read   <= '0;
       rd_rsp_valid <= 1'b0;
     end else begin
-      pin_read     <= bank_read;
+      pin_read     <= decided_read;
       macro_read   <= pin_read;
       rd_rsp_valid <= macro_read != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    pin_read_bank   <= read_bank;
+    pin_read_bank   <= decided_read_bank;
     macro_read_bank <= pin_read_bank;
     capture_bank    <= macro_read_bank;
   end
@@ -275,15 +304,21 @@ module tev_mem_arb #(
   // left out of synthesis.
 `ifndef SYNTHESIS
   for (genvar link = 0; link < NumLinks; link++) begin : g_link_assert
-    logic        [FullWaitWidth-1:0] full_wait;
-    logic                            held_wait;
-    mem_wr_req_t                     link_req;
-    mem_wr_req_t                     held_req;
+    logic         [FullWaitWidth-1:0] full_wait;
+    logic                             held_wait;
+    logic                             line_held;  // held_wait of the cycle before
+    logic                             presented;
+    mem_wr_req_t                      link_req;
+    mem_wr_req_t                      held_req;
+    mem_wr_line_t                     link_line;
+    mem_wr_line_t                     held_line;
 
-    assign link_req = wr_req[link];
+    assign link_req  = wr_req[link];
+    assign link_line = wr_line[link];
 
     always_ff @(posedge clk) begin
-      held_req <= link_req;
+      held_req  <= link_req;
+      held_line <= link_line;
     end
 
     // Cycles a link has spent at FIFO depth without a write
@@ -291,8 +326,12 @@ module tev_mem_arb #(
       if (!rst_n) begin
         full_wait <= '0;
         held_wait <= 1'b0;
+        line_held <= 1'b0;
+        presented <= 1'b0;
       end else begin
         held_wait <= wr_valid[link] && !wr_ready[link];
+        line_held <= held_wait;
+        presented <= wr_valid[link];
         if (!wr_valid[link] || wr_ready[link] || 32'(fifo_level[link]) != Cfg.LineFifoDepth) begin
           full_wait <= '0;
         end else if (full_wait != FullWaitWidth'(FullWaitLimit)) begin
@@ -307,13 +346,16 @@ module tev_mem_arb #(
     assert property (wr_valid[link] |-> fifo_level[link] != '0)
     else $error("tev_mem_arb: link %0d writes from an empty FIFO", link);
 
-    assert property (wr_valid[link] |->
-        32'(link_req.bank) == (32'(link_req.page) + 32'(link_req.line)) % NumBanks)
+    assert property (line_held |-> link_line == held_line)
+    else $error("tev_mem_arb: link %0d line changed before it was taken", link);
+
+    assert property (presented |->
+        32'(held_req.bank) == (32'(link_line.page) + 32'(link_line.line)) % NumBanks)
     else
       $error(
-          "tev_mem_arb: link %0d requests bank %0d, not that of its page and line",
+          "tev_mem_arb: link %0d requested bank %0d, not that of its page and line",
           link,
-          link_req.bank
+          held_req.bank
       );
 
     assert property (32'(fifo_level[link]) <= Cfg.LineFifoDepth)
@@ -342,6 +384,9 @@ module tev_mem_arb #(
 
     assert property (bank_write[bank] |-> (bank_grant[bank] & bank_eligible[bank]) != '0)
     else $error("tev_mem_arb: bank %0d wrote a line that was not among the fullest", bank);
+
+    assert property (decided_write[bank] ? $onehot(decided_grant[bank]) : decided_grant[bank] == '0)
+    else $error("tev_mem_arb: bank %0d selects write data without exactly one grant", bank);
   end
 
   assert property ($onehot0(bank_read))
@@ -356,10 +401,10 @@ module tev_mem_arb #(
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req))
   else $error("tev_mem_arb: read dropped or changed before it was taken");
 
-  assert property (read_taken |-> ##3 rd_rsp_valid)
+  assert property (read_taken |-> ##4 rd_rsp_valid)
   else $error("tev_mem_arb: read data late");
 
-  assert property (rd_rsp_valid |-> $past(read_taken, 3))
+  assert property (rd_rsp_valid |-> $past(read_taken, 4))
   else $error("tev_mem_arb: read data without a read");
 
 endmodule

@@ -31,7 +31,7 @@ package tev_pkg;
       SparePages: 4,
       MaxCapWords: 2048,
       ReadBurst: 4,
-      MemReadLatency: 3,
+      MemReadLatency: 4,
       NextReadLatency: 3,
       DescReadLatency: 3,
       OutFifoDepth: 2,
@@ -329,11 +329,15 @@ package tev_pkg;
 
   // EVENT MEMORY
   typedef struct packed {
-    bank_t      bank;  // (page + line) mod NumBanks, from a register
+    bank_t bank;  // (page + line) mod NumBanks, from a register
+  } mem_wr_req_t;
+
+  // The line a link presented with its request, driven one cycle after it
+  typedef struct packed {
     page_t      page;
     line_idx_t  line;
     line_data_t data;
-  } mem_wr_req_t;
+  } mem_wr_line_t;
 
   typedef struct packed {
     page_t     page;

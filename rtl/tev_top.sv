@@ -150,26 +150,27 @@ module tev_top
   );
 
   // LINK RECEIVERS
-  link_exp_t                        link_exp          [Cfg.NumLinks];
-  link_pos_t                        link_pos          [Cfg.NumLinks];
-  link_cur_t                        link_cur          [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] link_reset_active;
-  logic        [  Cfg.NumLinks-1:0] page_req;
-  logic        [  Cfg.NumLinks-1:0] page_grant;
-  page_t                            grant_page;
-  logic        [  Cfg.NumLinks-1:0] next_wr_valid;
-  next_wr_t                         next_wr           [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] next_wr_ready;
-  logic        [  Cfg.NumLinks-1:0] mem_wr_valid;
-  mem_wr_req_t                      mem_wr            [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] mem_wr_ready;
-  logic        [FifoLevelWidth-1:0] fifo_level        [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] close_valid;
-  sec_close_t                       close             [Cfg.NumLinks];
-  logic        [  Cfg.NumLinks-1:0] close_ready;
+  link_exp_t                         link_exp          [Cfg.NumLinks];
+  link_pos_t                         link_pos          [Cfg.NumLinks];
+  link_cur_t                         link_cur          [Cfg.NumLinks];
+  logic         [  Cfg.NumLinks-1:0] link_reset_active;
+  logic         [  Cfg.NumLinks-1:0] page_req;
+  logic         [  Cfg.NumLinks-1:0] page_grant;
+  page_t                             grant_page;
+  logic         [  Cfg.NumLinks-1:0] next_wr_valid;
+  next_wr_t                          next_wr           [Cfg.NumLinks];
+  logic         [  Cfg.NumLinks-1:0] next_wr_ready;
+  logic         [  Cfg.NumLinks-1:0] mem_wr_valid;
+  mem_wr_req_t                       mem_wr            [Cfg.NumLinks];
+  logic         [  Cfg.NumLinks-1:0] mem_wr_ready;
+  logic         [FifoLevelWidth-1:0] fifo_level        [Cfg.NumLinks];
+  mem_wr_line_t                      mem_line          [Cfg.NumLinks];
+  logic         [  Cfg.NumLinks-1:0] close_valid;
+  sec_close_t                        close             [Cfg.NumLinks];
+  logic         [  Cfg.NumLinks-1:0] close_ready;
 
   // PATTERN INJECTOR
-  link_in_t                         rx_in             [Cfg.NumLinks];
+  link_in_t                          rx_in             [Cfg.NumLinks];
 
   tev_pattern_inj #(
       .Cfg(Cfg)
@@ -214,6 +215,7 @@ module tev_top
         .mem_wr       (mem_wr[link]),
         .mem_wr_ready (mem_wr_ready[link]),
         .fifo_level   (fifo_level[link]),
+        .mem_line     (mem_line[link]),
         .close_valid  (close_valid[link]),
         .close        (close[link]),
         .close_ready  (close_ready[link]),
@@ -277,6 +279,7 @@ module tev_top
       .wr_req      (mem_wr),
       .wr_ready    (mem_wr_ready),
       .fifo_level  (fifo_level),
+      .wr_line     (mem_line),
       .rd_valid    (mem_rd_valid),
       .rd_req      (mem_rd),
       .rd_ready    (mem_rd_ready),

@@ -15,37 +15,39 @@ module tb_inject_link;
   localparam int unsigned EndToHeader = 3;  // two cycles without a word in between
 
   // DUT: one injector lane in front of a link receiver
-  logic                                          clk;
-  logic                                          rst_n;
-  inj_ctl_t                                      ctl;
-  bc_cnt_t                                       bc_offset;
-  bc_cnt_t                                       orbit_len;
-  sec_len_t                                      cap;
-  link_exp_t                                     exp;
-  link_pos_t                                     pos;
-  link_cur_t                                     cur;
-  link_in_t                                      ext_in;
-  link_in_t                                      rx_in;
-  logic                                          host_en;
-  logic                                          host_write;
-  logic        [                            7:0] host_addr;
-  link_word_t                                    host_wdata;
-  link_word_t                                    host_rdata;
-  fsm_state_t                                    lane_fsm;
-  fsm_state_t                                    link_fsm;
-  logic                                          reset_active;
-  logic                                          adv;
-  logic                                          page_req;
-  logic                                          page_grant;
-  page_t                                         grant_page;
-  logic                                          next_wr_valid;
-  next_wr_t                                      next_wr;
-  logic                                          mem_wr_valid;
-  mem_wr_req_t                                   mem_wr;
-  logic        [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level;
-  logic                                          close_valid;
-  sec_close_t                                    close;
-  link_ev_t                                      events;
+  logic                                           clk;
+  logic                                           rst_n;
+  inj_ctl_t                                       ctl;
+  bc_cnt_t                                        bc_offset;
+  bc_cnt_t                                        orbit_len;
+  sec_len_t                                       cap;
+  link_exp_t                                      exp;
+  link_pos_t                                      pos;
+  link_cur_t                                      cur;
+  link_in_t                                       ext_in;
+  link_in_t                                       rx_in;
+  logic                                           host_en;
+  logic                                           host_write;
+  logic         [                            7:0] host_addr;
+  link_word_t                                     host_wdata;
+  link_word_t                                     host_rdata;
+  fsm_state_t                                     lane_fsm;
+  fsm_state_t                                     link_fsm;
+  logic                                           reset_active;
+  logic                                           adv;
+  logic                                           page_req;
+  logic                                           page_grant;
+  page_t                                          grant_page;
+  logic                                           next_wr_valid;
+  next_wr_t                                       next_wr;
+  logic                                           mem_wr_valid;
+  mem_wr_req_t                                    mem_wr;
+  mem_wr_line_t                                   mem_line;
+  logic                                           line_taken;  // request of the last cycle
+  logic         [$clog2(Cfg.LineFifoDepth+1)-1:0] fifo_level;
+  logic                                           close_valid;
+  sec_close_t                                     close;
+  link_ev_t                                       events;
 
   tev_pattern_lane u_lane (
       .clk       (clk),
@@ -87,6 +89,7 @@ module tb_inject_link;
       .mem_wr       (mem_wr),
       .mem_wr_ready (1'b1),
       .fifo_level   (fifo_level),
+      .mem_line     (mem_line),
       .close_valid  (close_valid),
       .close        (close),
       .close_ready  (1'b1),
@@ -203,6 +206,7 @@ module tb_inject_link;
 
   // CLOCKED MODEL
   always @(posedge clk) begin
+    if (!rst_n) line_taken = 1'b0;
     if (rst_n) begin
       cycle++;
 
@@ -221,8 +225,10 @@ module tb_inject_link;
         next_waiting = 1'b0;
       end
 
-      // line 0 of a page, the close line if the page is the first of a section
-      if (mem_wr_valid && mem_wr.line == '0) line_zero[mem_wr.page] = mem_wr.data;
+      // line 0 of a page, the close line if the page is the first of a section, one
+      // cycle after its request
+      if (line_taken && mem_line.line == '0) line_zero[mem_line.page] = mem_line.data;
+      line_taken = mem_wr_valid;
 
       if (close_valid) begin
         close_t      expected;

@@ -23,29 +23,30 @@ module tb_link_burst;
   tev_tb_clock u_clock (.clk(clk));
 
   // LINKS
-  link_in_t                     link_in       [NumLinks];
-  link_exp_t                    exp;
-  link_pos_t   [  NumLinks-1:0] pos;
-  link_cur_t                    cur           [NumLinks];
-  logic        [  NumLinks-1:0] adv;
-  logic        [  NumLinks-1:0] page_req;
-  logic        [  NumLinks-1:0] page_grant;
-  page_t                        grant_page;
-  logic        [  NumLinks-1:0] next_wr_valid;
-  next_wr_t                     next_wr       [NumLinks];
-  logic        [  NumLinks-1:0] next_wr_ready;
-  logic        [  NumLinks-1:0] mem_wr_valid;
-  mem_wr_req_t                  mem_wr        [NumLinks];
-  logic        [  NumLinks-1:0] mem_wr_ready;
-  logic        [LevelWidth-1:0] fifo_level    [NumLinks];
-  logic        [  NumLinks-1:0] close_valid;
-  sec_close_t                   close         [NumLinks];
-  logic        [  NumLinks-1:0] close_ready;
-  logic        [  NumLinks-1:0] reset_active;
-  link_ev_t                     events        [NumLinks];
-  fsm_state_t                   fsm           [NumLinks];
+  link_in_t                      link_in       [NumLinks];
+  link_exp_t                     exp;
+  link_pos_t    [  NumLinks-1:0] pos;
+  link_cur_t                     cur           [NumLinks];
+  logic         [  NumLinks-1:0] adv;
+  logic         [  NumLinks-1:0] page_req;
+  logic         [  NumLinks-1:0] page_grant;
+  page_t                         grant_page;
+  logic         [  NumLinks-1:0] next_wr_valid;
+  next_wr_t                      next_wr       [NumLinks];
+  logic         [  NumLinks-1:0] next_wr_ready;
+  logic         [  NumLinks-1:0] mem_wr_valid;
+  mem_wr_req_t                   mem_wr        [NumLinks];
+  mem_wr_line_t                  mem_wr_line   [NumLinks];
+  logic         [  NumLinks-1:0] mem_wr_ready;
+  logic         [LevelWidth-1:0] fifo_level    [NumLinks];
+  logic         [  NumLinks-1:0] close_valid;
+  sec_close_t                    close         [NumLinks];
+  logic         [  NumLinks-1:0] close_ready;
+  logic         [  NumLinks-1:0] reset_active;
+  link_ev_t                      events        [NumLinks];
+  fsm_state_t                    fsm           [NumLinks];
 
-  logic        [  NumLinks-1:0] assembly_used;
+  logic         [  NumLinks-1:0] assembly_used;
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     assign assembly_used[link] = u_link.u_store.assembly_count != '0;
@@ -76,6 +77,7 @@ module tb_link_burst;
         .mem_wr       (mem_wr[link]),
         .mem_wr_ready (mem_wr_ready[link]),
         .fifo_level   (fifo_level[link]),
+        .mem_line     (mem_wr_line[link]),
         .close_valid  (close_valid[link]),
         .close        (close[link]),
         .close_ready  (close_ready[link]),
@@ -141,6 +143,7 @@ module tb_link_burst;
       .wr_req      (mem_wr),
       .wr_ready    (mem_wr_ready),
       .fifo_level  (fifo_level),
+      .wr_line     (mem_wr_line),
       .rd_valid    (rd_valid),
       .rd_req      (rd_req),
       .rd_ready    (rd_ready),
@@ -260,25 +263,35 @@ module tb_link_burst;
   endtask
 
   // MEMORY SNOOP
-  // Every line write that the arbiter takes, by page and line.
-  line_data_t  mem_line   [Cfg.NumPages] [PageLines];
-  bit          mem_written[Cfg.NumPages] [PageLines];
-  int unsigned mem_owner  [Cfg.NumPages];
+  // Every line write that the arbiter takes, by page and line. The line follows its
+  // request by one cycle and is recorded at the falling edge.
+  line_data_t                 mem_line   [Cfg.NumPages] [PageLines];
+  bit                         mem_written[Cfg.NumPages] [PageLines];
+  int unsigned                mem_owner  [Cfg.NumPages];
+  logic        [NumLinks-1:0] line_taken;
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_taken <= '0;
+    end else begin
+      line_taken <= mem_wr_valid & mem_wr_ready;
+    end
+  end
+
+  always @(negedge clk) begin
     if (rst_n) begin
       for (int unsigned link = 0; link < NumLinks; link++) begin
-        if (mem_wr_valid[link] && mem_wr_ready[link]) begin
-          if (mem_written[mem_wr[link].page][mem_wr[link].line])
+        if (line_taken[link]) begin
+          if (mem_written[mem_wr_line[link].page][mem_wr_line[link].line])
             error($sformatf(
                   "link %0d: line %0d of page %0d written twice",
                   link,
-                  mem_wr[link].line,
-                  mem_wr[link].page
+                  mem_wr_line[link].line,
+                  mem_wr_line[link].page
                   ));
-          mem_line[mem_wr[link].page][mem_wr[link].line] = mem_wr[link].data;
-          mem_written[mem_wr[link].page][mem_wr[link].line] = 1'b1;
-          mem_owner[mem_wr[link].page] = link;
+          mem_line[mem_wr_line[link].page][mem_wr_line[link].line] = mem_wr_line[link].data;
+          mem_written[mem_wr_line[link].page][mem_wr_line[link].line] = 1'b1;
+          mem_owner[mem_wr_line[link].page] = link;
         end
       end
     end

@@ -1,29 +1,33 @@
 // Page allocator and event memory model: grants pages, records chain and line writes.
 module tb_link_mem (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic                 page_req,
-    output logic                 page_grant,
-    output tev_pkg::page_t       grant_page,
-    input  logic                 next_wr_valid,
-    input  tev_pkg::next_wr_t    next_wr,
-    output logic                 next_wr_ready,
-    input  logic                 mem_wr_valid,
-    input  tev_pkg::mem_wr_req_t mem_wr,
-    output logic                 mem_wr_ready,
-    output int unsigned          spare_pages,    // granted and not yet written
-    output int unsigned          used_pages      // written and not yet released
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  page_req,
+    output logic                  page_grant,
+    output tev_pkg::page_t        grant_page,
+    input  logic                  next_wr_valid,
+    input  tev_pkg::next_wr_t     next_wr,
+    output logic                  next_wr_ready,
+    input  logic                  mem_wr_valid,
+    input  tev_pkg::mem_wr_req_t  mem_wr,
+    output logic                  mem_wr_ready,
+    input  tev_pkg::mem_wr_line_t mem_wr_line,    // line of the request of the last cycle
+    output int unsigned           spare_pages,    // granted and not yet written
+    output int unsigned           used_pages      // written and not yet released
 );
 
   import tb_link_rx_pkg::*;
   import tev_tb_report_pkg::*;
 
-  int unsigned free_list     [$];
-  int unsigned release_index;
-  int unsigned write_count;
-  int unsigned grant_wait;
-  int unsigned stall_run;
-  logic        grant_armed;
+  int unsigned    free_list      [$];
+  int unsigned    release_index;
+  int unsigned    write_count;
+  int unsigned    grant_wait;
+  int unsigned    stall_run;
+  logic           grant_armed;
+  logic           line_requested;
+  logic           line_taken;
+  tev_pkg::bank_t requested_bank;
 
   // Grants follow the request in the same cycle, as the allocator's grant does.
   assign page_grant = page_req && grant_armed;
@@ -48,6 +52,8 @@ module tb_link_mem (
       next_wr_ready <= 1'b0;
       mem_wr_ready  <= 1'b0;
       stall_run = 0;
+      line_requested = 1'b0;
+      line_taken = 1'b0;
     end else begin
       int unsigned pick;
 
@@ -85,38 +91,10 @@ module tb_link_mem (
       end
 
       // line writes
-      // A line of page p at line l is stored in bank (p + l) mod 8, and a request
-      // names that bank while it is valid, taken or not.
-      if (mem_wr_valid && int'(mem_wr.bank) != (int'(mem_wr.page) + int'(mem_wr.line)) % NumBanks)
-        error($sformatf(
-              "line %0d of page %0d requested at bank %0d", mem_wr.line, mem_wr.page, mem_wr.bank));
-
-      // A section starts at line 1 of a spare page, and a crossing at line 0. Line 0
-      // of a first page is the close line, written after the last data line.
-      if (mem_wr_valid && mem_wr_ready) begin
-        if (page_state[mem_wr.page] == PageSpare) begin
-          if (mem_wr.line > 1)
-            error($sformatf("line %0d written to spare page %0d", mem_wr.line, mem_wr.page));
-          page_state[mem_wr.page] = PageUsed;
-          page_first[mem_wr.page] = mem_wr.line == 1;
-          spare_pages--;
-          used_pages++;
-        end else if (page_state[mem_wr.page] != PageUsed) begin
-          error($sformatf("line %0d written to free page %0d", mem_wr.line, mem_wr.page));
-        end else if (mem_wr.line == 0) begin
-          if (!page_first[mem_wr.page])
-            error($sformatf("close line written to page %0d, not a first page", mem_wr.page));
-        end else if (!mem_written[mem_wr.page][mem_wr.line-1] ||
-                     (page_first[mem_wr.page] && mem_written[mem_wr.page][0])) begin
-          error($sformatf("line %0d of page %0d written out of order", mem_wr.line, mem_wr.page));
-        end
-        if (mem_written[mem_wr.page][mem_wr.line])
-          error($sformatf("line %0d of page %0d written twice", mem_wr.line, mem_wr.page));
-        mem_line[mem_wr.page][mem_wr.line] = mem_wr.data;
-        mem_written[mem_wr.page][mem_wr.line] = 1'b1;
-        mem_order[mem_wr.page][mem_wr.line] = write_count;
-        write_count++;
-      end
+      // The line follows its request by one cycle and is checked at the falling edge.
+      line_requested = mem_wr_valid;
+      line_taken = mem_wr_valid && mem_wr_ready;
+      requested_bank = mem_wr.bank;
 
       // pages of checked sections return
       while (release_index < release_list.size()) begin
@@ -140,6 +118,52 @@ module tb_link_mem (
         stall_run++;
       end
       next_wr_ready <= rng_percent(StreamMem, cfg_next_ready_percent);
+    end
+  end
+
+  // LINE WRITES
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // A line of page p at line l is stored in bank (p + l) mod 8, and a request
+      // names that bank while it is valid, taken or not.
+      if (line_requested &&
+      int'(requested_bank) != (int'(mem_wr_line.page) + int'(mem_wr_line.line)) % NumBanks)
+        error($sformatf(
+              "line %0d of page %0d requested at bank %0d",
+              mem_wr_line.line,
+              mem_wr_line.page,
+              requested_bank
+              ));
+
+      // A section starts at line 1 of a spare page, and a crossing at line 0. Line 0
+      // of a first page is the close line, written after the last data line.
+      if (line_taken) begin
+        if (page_state[mem_wr_line.page] == PageSpare) begin
+          if (mem_wr_line.line > 1)
+            error($sformatf("line %0d written to spare page %0d", mem_wr_line.line, mem_wr_line.page
+                  ));
+          page_state[mem_wr_line.page] = PageUsed;
+          page_first[mem_wr_line.page] = mem_wr_line.line == 1;
+          spare_pages--;
+          used_pages++;
+        end else if (page_state[mem_wr_line.page] != PageUsed) begin
+          error($sformatf("line %0d written to free page %0d", mem_wr_line.line, mem_wr_line.page));
+        end else if (mem_wr_line.line == 0) begin
+          if (!page_first[mem_wr_line.page])
+            error($sformatf("close line written to page %0d, not a first page", mem_wr_line.page));
+        end else if (!mem_written[mem_wr_line.page][mem_wr_line.line-1] ||
+                   (page_first[mem_wr_line.page] && mem_written[mem_wr_line.page][0])) begin
+          error($sformatf(
+                "line %0d of page %0d written out of order", mem_wr_line.line, mem_wr_line.page));
+        end
+        if (mem_written[mem_wr_line.page][mem_wr_line.line])
+          error($sformatf("line %0d of page %0d written twice", mem_wr_line.line, mem_wr_line.page
+                ));
+        mem_line[mem_wr_line.page][mem_wr_line.line] = mem_wr_line.data;
+        mem_written[mem_wr_line.page][mem_wr_line.line] = 1'b1;
+        mem_order[mem_wr_line.page][mem_wr_line.line] = write_count;
+        write_count++;
+      end
     end
   end
 

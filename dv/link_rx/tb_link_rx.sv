@@ -15,31 +15,32 @@ module tb_link_rx;
   tev_tb_clock u_clock (.clk(clk));
 
   // DEVICE UNDER TEST
-  sec_len_t                     cap;
-  bc_cnt_t                      bc_offset;
-  bc_cnt_t                      orbit_len;
-  logic                         reset_req;
-  logic                         reset_active;
-  link_in_t                     link_in;
-  link_exp_t                    exp;
-  link_pos_t                    pos;
-  link_cur_t                    cur;
-  logic                         adv;
-  logic                         page_req;
-  logic                         page_grant;
-  page_t                        grant_page;
-  logic                         next_wr_valid;
-  next_wr_t                     next_wr;
-  logic                         next_wr_ready;
-  logic                         mem_wr_valid;
-  mem_wr_req_t                  mem_wr;
-  logic                         mem_wr_ready;
-  logic        [LevelWidth-1:0] fifo_level;
-  logic                         close_valid;
-  sec_close_t                   close;
-  logic                         close_ready;
-  link_ev_t                     events;
-  fsm_state_t                   fsm;
+  sec_len_t                      cap;
+  bc_cnt_t                       bc_offset;
+  bc_cnt_t                       orbit_len;
+  logic                          reset_req;
+  logic                          reset_active;
+  link_in_t                      link_in;
+  link_exp_t                     exp;
+  link_pos_t                     pos;
+  link_cur_t                     cur;
+  logic                          adv;
+  logic                          page_req;
+  logic                          page_grant;
+  page_t                         grant_page;
+  logic                          next_wr_valid;
+  next_wr_t                      next_wr;
+  logic                          next_wr_ready;
+  logic                          mem_wr_valid;
+  mem_wr_req_t                   mem_wr;
+  mem_wr_line_t                  mem_wr_line;
+  logic                          mem_wr_ready;
+  logic         [LevelWidth-1:0] fifo_level;
+  logic                          close_valid;
+  sec_close_t                    close;
+  logic                          close_ready;
+  link_ev_t                      events;
+  fsm_state_t                    fsm;
 
   tev_link_rx u_dut (
       .clk          (clk),
@@ -64,6 +65,7 @@ module tb_link_rx;
       .mem_wr       (mem_wr),
       .mem_wr_ready (mem_wr_ready),
       .fifo_level   (fifo_level),
+      .mem_line     (mem_wr_line),
       .close_valid  (close_valid),
       .close        (close),
       .close_ready  (close_ready),
@@ -136,6 +138,7 @@ module tb_link_rx;
       .mem_wr_valid (mem_wr_valid),
       .mem_wr       (mem_wr),
       .mem_wr_ready (mem_wr_ready),
+      .mem_wr_line  (mem_wr_line),
       .spare_pages  (spare_pages),
       .used_pages   (used_pages)
   );

@@ -48,6 +48,7 @@ module tb_mem;
   fsm_state_t                    alloc_fsm;
   logic         [  NumLinks-1:0] wr_valid;
   mem_wr_req_t                   wr_req         [NumLinks];
+  mem_wr_line_t                  wr_line        [NumLinks];
   logic         [  NumLinks-1:0] wr_ready;
   logic         [LevelWidth-1:0] fifo_level     [NumLinks];
   logic                          rd_valid;
@@ -91,6 +92,7 @@ module tb_mem;
       .wr_req      (wr_req),
       .wr_ready    (wr_ready),
       .fifo_level  (fifo_level),
+      .wr_line     (wr_line),
       .rd_valid    (rd_valid),
       .rd_req      (rd_req),
       .rd_ready    (rd_ready),
@@ -99,22 +101,24 @@ module tb_mem;
   );
 
   // LINK MODELS
-  logic  [NumLinks-1:0] sec_valid;
-  int                   sec_len        [NumLinks];
-  int                   sec_gap        [NumLinks];
-  logic  [NumLinks-1:0] sec_planned;
-  page_t                sec_plan_first [NumLinks];
-  page_t                sec_plan_second[NumLinks];
-  logic  [NumLinks-1:0] sec_ready;
-  int                   wr_sec         [NumLinks];
-  int                   wr_line        [NumLinks];
-  logic  [NumLinks-1:0] close_valid;
-  int                   close_sec      [NumLinks];
-  int                   close_len      [NumLinks];
-  logic  [NumLinks-1:0] overflow;
-  logic  [NumLinks-1:0] link_idle;
-  int                   spare_count    [NumLinks];
-  int                   max_level      [NumLinks];
+  logic      [NumLinks-1:0] sec_valid;
+  int                       sec_len        [NumLinks];
+  int                       sec_gap        [NumLinks];
+  logic      [NumLinks-1:0] sec_planned;
+  page_t                    sec_plan_first [NumLinks];
+  page_t                    sec_plan_second[NumLinks];
+  logic      [NumLinks-1:0] sec_ready;
+  page_t                    wr_page        [NumLinks];
+  line_idx_t                wr_page_line   [NumLinks];
+  int                       wr_sec         [NumLinks];
+  int                       wr_sec_line    [NumLinks];
+  logic      [NumLinks-1:0] close_valid;
+  int                       close_sec      [NumLinks];
+  int                       close_len      [NumLinks];
+  logic      [NumLinks-1:0] overflow;
+  logic      [NumLinks-1:0] link_idle;
+  int                       spare_count    [NumLinks];
+  int                       max_level      [NumLinks];
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     tb_mem_link #(
@@ -140,8 +144,11 @@ module tb_mem;
         .wr_req         (wr_req[link]),
         .wr_ready       (wr_ready[link]),
         .fifo_level     (fifo_level[link]),
-        .wr_sec         (wr_sec[link]),
         .wr_line        (wr_line[link]),
+        .wr_page        (wr_page[link]),
+        .wr_page_line   (wr_page_line[link]),
+        .wr_sec         (wr_sec[link]),
+        .wr_sec_line    (wr_sec_line[link]),
         .close_valid    (close_valid[link]),
         .close_sec      (close_sec[link]),
         .close_len      (close_len[link]),
@@ -208,21 +215,25 @@ module tb_mem;
   endfunction
 
   // SCOREBOARD STATE
-  int         owner              [          NumPages];
-  page_t      chain_next         [          NumPages];
-  line_data_t memory_model       [NumPages*PageLines];
-  logic       memory_written     [NumPages*PageLines];
-  int         section_first      [int];
-  int         section_len        [int];
-  int         closed_queue       [                 $];
-  int         grants_since_reset;
-  int         model_free;
-  int         sections_closed;
-  int         sections_read;
-  int         sections_discarded;
-  int         lines_checked;
-  int         max_chain_writes;
-  int         max_pending_links;
+  // lines taken in the last cycle, whose data follows
+  logic       [NumLinks-1:0] taken_line;
+  page_t                     taken_page         [          NumLinks];
+  line_idx_t                 taken_page_line    [          NumLinks];
+  int                        owner              [          NumPages];
+  page_t                     chain_next         [          NumPages];
+  line_data_t                memory_model       [NumPages*PageLines];
+  logic                      memory_written     [NumPages*PageLines];
+  int                        section_first      [int];
+  int                        section_len        [int];
+  int                        closed_queue       [                 $];
+  int                        grants_since_reset;
+  int                        model_free;
+  int                        sections_closed;
+  int                        sections_read;
+  int                        sections_discarded;
+  int                        lines_checked;
+  int                        max_chain_writes;
+  int                        max_pending_links;
 
   // Residue rotation: grants of the last twelve cycles with a grant, and the last
   // cycle in which some residue had fewer than RotationFree free pages
@@ -266,6 +277,7 @@ module tb_mem;
       owner[page] = OwnerFree;
     end
     for (int index = 0; index < NumPages * PageLines; index++) memory_written[index] = 1'b0;
+    taken_line = '0;
     section_first.delete();
     section_len.delete();
     closed_queue.delete();
@@ -293,7 +305,7 @@ module tb_mem;
 
   function automatic logic bank_writes(int bank);
     for (int link = 0; link < NumLinks; link++) begin
-      if (wr_valid[link] && wr_ready[link] && bank_of(wr_req[link].page, wr_req[link].line) == bank)
+      if (wr_valid[link] && wr_ready[link] && bank_of(wr_page[link], wr_page_line[link]) == bank)
         return 1'b1;
     end
     return 1'b0;
@@ -372,19 +384,33 @@ module tb_mem;
       pending_links = 0;
       for (int link = 0; link < NumLinks; link++) begin
         if (page_req[link]) pending_links++;
-        if (wr_valid[link] && wr_ready[link]) begin
-          if (owner[wr_req[link].page] != link) begin
+        // The data of a line taken in the last cycle follows its request.
+        if (taken_line[link]) begin
+          if (wr_line[link].page != taken_page[link] || wr_line[link].line != taken_page_line[link])
+          begin
             fail($sformatf(
-                 "link %0d writes page %0d owned by %0d",
+                 "link %0d drives line %0d of page %0d after a request for line %0d of page %0d",
                  link,
-                 wr_req[link].page,
-                 owner[wr_req[link].page]
+                 wr_line[link].line,
+                 wr_line[link].page,
+                 taken_page_line[link],
+                 taken_page[link]
                  ));
           end
-          index = int'(wr_req[link].page) * PageLines + int'(wr_req[link].line);
-          memory_model[index] = wr_req[link].data;
+          index = int'(wr_line[link].page) * PageLines + int'(wr_line[link].line);
+          memory_model[index] = wr_line[link].data;
           memory_written[index] = 1'b1;
-          if (wr_line[link] == 0) section_first[link*KeyBase+wr_sec[link]] = wr_req[link].page;
+        end
+        taken_line[link] = wr_valid[link] && wr_ready[link];
+        if (wr_valid[link] && wr_ready[link]) begin
+          if (owner[wr_page[link]] != link) begin
+            fail($sformatf(
+                 "link %0d writes page %0d owned by %0d", link, wr_page[link], owner[wr_page[link]]
+                 ));
+          end
+          taken_page[link] = wr_page[link];
+          taken_page_line[link] = wr_page_line[link];
+          if (wr_sec_line[link] == 0) section_first[link*KeyBase+wr_sec[link]] = wr_page[link];
         end
       end
       if (pending_links > max_pending_links) max_pending_links = pending_links;
@@ -452,9 +478,9 @@ module tb_mem;
       // Reads never delay a line FIFO holding three or more lines
       if (rd_valid && rd_ready) begin
         for (int link = 0; link < NumLinks; link++) begin
-          if (wr_valid[link] && fifo_level[link] >= 3 &&
-              ((int'(wr_req[link].page) + int'(wr_req[link].line)) % Cfg.NumBanks) ==
-              ((int'(rd_req.page) + int'(rd_req.line)) % Cfg.NumBanks)) begin
+          if (wr_valid[link] && fifo_level[link] >= 3 && bank_of(
+                  wr_page[link], wr_page_line[link]
+              ) == ((int'(rd_req.page) + int'(rd_req.line)) % Cfg.NumBanks)) begin
             fail($sformatf("read granted over link %0d holding %0d lines", link, fifo_level[link]));
           end
         end
@@ -465,7 +491,7 @@ module tb_mem;
       read_bank = bank_of(rd_req.page, rd_req.line);
       if (rd_valid && read_burst_rest != 0) begin
         for (int link = 0; link < NumLinks; link++) begin
-          write_bank = bank_of(wr_req[link].page, wr_req[link].line);
+          write_bank = bank_of(wr_page[link], wr_page_line[link]);
           if (wr_valid[link] && fifo_level[link] >= 3 && write_bank == read_bank) begin
             burst_reads_held++;
             if (!bank_writes(read_bank)) begin

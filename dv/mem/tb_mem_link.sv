@@ -4,38 +4,41 @@ module tb_mem_link #(
     parameter int Link = 0,
     localparam int unsigned LevelWidth = $clog2(Cfg.LineFifoDepth + 1)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // sections from the test
-    input  logic                                  sec_valid,
-    input  int                                    sec_len,
-    input  int                                    sec_gap,
-    input  logic                                  sec_planned,
-    input  tev_pkg::page_t                        sec_plan_first,
-    input  tev_pkg::page_t                        sec_plan_second,
-    output logic                                  sec_ready,
+    input  logic                                   sec_valid,
+    input  int                                     sec_len,
+    input  int                                     sec_gap,
+    input  logic                                   sec_planned,
+    input  tev_pkg::page_t                         sec_plan_first,
+    input  tev_pkg::page_t                         sec_plan_second,
+    output logic                                   sec_ready,
     // allocator
-    output logic                                  page_req,
-    input  logic                                  page_grant,
-    input  tev_pkg::page_t                        grant_page,
-    output logic                                  next_wr_valid,
-    output tev_pkg::next_wr_t                     next_wr,
-    input  logic                                  next_wr_ready,
+    output logic                                   page_req,
+    input  logic                                   page_grant,
+    input  tev_pkg::page_t                         grant_page,
+    output logic                                   next_wr_valid,
+    output tev_pkg::next_wr_t                      next_wr,
+    input  logic                                   next_wr_ready,
     // memory
-    output logic                                  wr_valid,
-    output tev_pkg::mem_wr_req_t                  wr_req,
-    input  logic                                  wr_ready,
-    output logic                 [LevelWidth-1:0] fifo_level,
+    output logic                                   wr_valid,
+    output tev_pkg::mem_wr_req_t                   wr_req,
+    input  logic                                   wr_ready,
+    output logic                  [LevelWidth-1:0] fifo_level,
+    output tev_pkg::mem_wr_line_t                  wr_line,
     // monitors
-    output int                                    wr_sec,
-    output int                                    wr_line,
-    output logic                                  close_valid,
-    output int                                    close_sec,
-    output int                                    close_len,
-    output logic                                  overflow,
-    output logic                                  idle,
-    output int                                    spare_count,
-    output int                                    max_level
+    output tev_pkg::page_t                         wr_page,
+    output tev_pkg::line_idx_t                     wr_page_line,
+    output int                                     wr_sec,
+    output int                                     wr_sec_line,
+    output logic                                   close_valid,
+    output int                                     close_sec,
+    output int                                     close_len,
+    output logic                                   overflow,
+    output logic                                   idle,
+    output int                                     spare_count,
+    output int                                     max_level
 );
 
   import tev_pkg::*;
@@ -134,10 +137,13 @@ module tb_mem_link #(
   // OUTPUTS
   // The state changes at the rising edge and the outputs follow at the falling edge.
   logic closed;
-  int   closed_sec;
-  int   closed_len;
+  int closed_sec;
+  int closed_len;
   logic lost;
+  mem_wr_line_t presented;
 
+  // The line presented with a request is driven one cycle later, whether or not it
+  // was taken.
   always @(negedge clk or negedge rst_n) begin
     int head;
     head = fifo_head;
@@ -146,12 +152,15 @@ module tb_mem_link #(
     next_wr_valid = rst_n && chain_pending;
     next_wr = chain;
     wr_valid = rst_n && head_ready();
-    wr_req.page = head_page();
-    wr_req.line = line_idx_t'(fifo_line[head] % PageLines);
-    wr_req.bank = bank_t'((int'(wr_req.page) + int'(wr_req.line)) % Cfg.NumBanks);
-    wr_req.data = fifo_data[head];
+    wr_line = presented;
+    wr_page = head_page();
+    wr_page_line = line_idx_t'(fifo_line[head] % PageLines);
+    wr_req.bank = bank_t'((int'(wr_page) + int'(wr_page_line)) % Cfg.NumBanks);
+    presented.page = wr_page;
+    presented.line = wr_page_line;
+    presented.data = fifo_data[head];
     wr_sec = fifo_sec[head];
-    wr_line = fifo_line[head];
+    wr_sec_line = fifo_line[head];
     fifo_level = LevelWidth'(fifo_count);
     close_valid = rst_n && closed;
     close_sec = closed_sec;
