@@ -431,13 +431,18 @@ module tev_link_store #(
   assign mem_wr.bank  = bank_t'(write_bank);
 
   // PRESENTED LINE
-  // The arbiter selects the data of a granted line one cycle after its request. The
-  // address and entry of the head line are kept every cycle, taken or not. The entry
-  // is not reloaded before the end of the next cycle, because the FIFO was either full
-  // or had its write pointer elsewhere.
-  logic      [LinePtrWidth-1:0] presented_ptr;
-  page_t                        presented_page;
-  line_idx_t                    presented_line;
+  // The arbiter selects the data of a granted line one cycle after its request, so
+  // the address and entry of the head line are kept every cycle, taken or not. While
+  // a request is valid the FIFO is either full or has its write pointer elsewhere, so
+  // the entry is not reloaded before the end of the next cycle.
+  mem_wr_line_t                    head_line;
+  logic         [LinePtrWidth-1:0] presented_ptr;
+  page_t                           presented_page;
+  line_idx_t                       presented_line;
+
+  assign head_line.page = write_page;
+  assign head_line.line = write_line;
+  assign head_line.data = head.data;
 
   always_ff @(posedge clk) begin
     presented_ptr  <= line_read_ptr;
@@ -598,26 +603,11 @@ module tev_link_store #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable(
-      mem_wr
-  ) && $stable(
-      write_page
-  ) && $stable(
-      write_line
-  ) && $stable(
-      head.data
-  ))
+  assert property (mem_wr_valid && !mem_wr_ready |=> mem_wr_valid && $stable({mem_wr, head_line}))
   else $error("tev_link_store: line write dropped or changed before it was taken");
 
-  // The line of a request is the head line of its cycle, with its data unchanged in
-  // the next.
-  assert property (mem_wr_valid |=> mem_line.page == $past(
-      write_page
-  ) && mem_line.line == $past(
-      write_line
-  ) && mem_line.data == $past(
-      head.data
-  ))
+  // The entry of a requested line keeps its data into the cycle after the request.
+  assert property (mem_wr_valid |=> mem_line == $past(head_line))
   else $error("tev_link_store: presented line changed before the arbiter selected it");
 
   assert property (mem_wr_valid |-> 32'(write_bank) ==
