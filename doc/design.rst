@@ -171,7 +171,9 @@ trigger receiver moved wide registers behind clock gates and sized the pending
 counts by the rate of their own events. The memory arbiter grew by the eight read
 captures (512 flops). The accept bus added 23,800 um2 over the controller and
 the links. A link with its lane is 9,100 um2 over its own budget, which the rest of
-the block covers.
+the block covers. The table predates the two-cycle write of the memory arbiter (see
+Event memory), whose 318 flops (16 in each link, 126 in the arbiter) and the builder's
+extra read stage of two flops have not been through ``make synth`` yet.
 
 Event memory
 ------------
@@ -197,13 +199,40 @@ compares a 3-bit register with its own number and ranks the levels without an ad
 in front. With the bank decoded from page and line, behind the head and page
 multiplexers of the link, the layout of ``tev_mem_arb`` missed setup by 0.521 ns at
 the slow corner from ``wr_req`` through the arbiters into the write-data and row
-registers of the banks. The row still comes from the page and line of the request
-(page and the two upper line bits, wiring only), because it passes through the same
-AND-OR as the data, next to it, and only the pick that selects both is late.
-Registering the row as well would cost eleven more flops a link. In the synthesized
-netlist the AND-OR of each bit is a tree of three gate levels that takes the data of
-a link and its pick at the same gate, and the picks have buffer trees of their own,
-so a hold delay on a data input of a bank stays off the pick.
+registers of the banks.
+
+A write takes two cycles in the arbiter. In the first, every bank arbitrates and
+gives ``wr_ready``, so a link pops its line FIFO at the grant and the Line FIFO
+bound does not change. The decision of each bank (write, read or nothing, and for a
+write the one-hot grant of the link) is registered together with the row and bank of
+the read. In the second, every link drives the page, line and data of the line it
+presented in the cycle before (``mem_wr_line_t``), taken or not, and each bank loads
+its pins from the AND-OR of these lines under its registered grant, or from the
+registered read. We split the cycle because of hold. The pin registers get their
+clock 1.8 ns after the edge and a link input may change 0.5 ns after it, so every
+path from a link into the pins needs about 1.5 ns of minimum delay. With the select
+in the cycle of the arbitration, the hold repair after global routing put about 5 ns
+of delay cells along the shared chain from the bank bit through the arbiter and the
+pick fanout into ``pin_wdata``, which then missed setup. Now the pick comes from a
+flop and the delay lands on the short path from a link's line to the pins.
+
+A link keeps a register of its FIFO read pointer and of the page and line of its head
+line, loaded in every cycle, and drives the data of the entry at that pointer. The
+entry cannot change before the pins have sampled it. At the end of the first cycle
+the FIFO is either full and takes no line, or its write pointer is not at the head,
+and a line loaded at the end of the second cycle arrives after the pins have sampled
+it. An assertion in ``tev_link_store`` checks that the line driven in the second
+cycle is the head line of the first, and the arbiter checks the bank of the request
+against the page and line that follow it. The split costs 16 flops a link (pointer,
+page and line), 14 a bank (grant and the two decision bits) and 14 for the read row
+and bank, 318 flops in all.
+
+Reads and writes move by the same cycle, so the order at a bank is kept: a read
+decided after a write of the same bank reaches the macro after it. The builder reads
+a written line many cycles after its grant. Its close line is read after the close
+record, which is released at the close line's grant, has passed the descriptor store
+and a command, and a page freed at its last read grant is written again only after the
+allocator and a link have passed it on.
 
 Within a section a link completes at most one line every four cycles. A completed
 line waits in the assembly register until the four-line FIFO has room, so at full
@@ -212,18 +241,18 @@ FIFO holds four lines must be served within three cycles. An assertion in
 ``tev_mem_arb`` checks the second form. Close lines and page waits change this at
 the end of short sections (see Line FIFO bound).
 
-Read data returns three cycles after the read is granted: pin flops, macro and a
-capture register beside each bank. The 2048 x 64 macro drives DOUT 9.0 ns after the
-clock at the slow corner, which leaves no time to cross the die. The whole-block
-placement showed the former single capture register behind the 8:1 bank-select mux
-missing setup by up to 1.57 ns. Each bank's capture is a ``tev_gated_reg`` clocked
-only in the cycle after that bank was read, with its enable taken straight from a
-flop, so DOUT meets one flop's setup next to its macro and no hold multiplexer is
-needed. The bank select follows the captures in the next cycle and feeds the
-builder's read-data FIFO, which registers it. The output register of the old path is
-gone, so the latency fell from four cycles to three and ``Cfg.MemReadLatency`` is 3.
-The eight captures cost 512 flops and eight clock gates against the 128 flops of the
-old capture and output registers.
+Read data returns four cycles after the read is granted: the decision register, pin
+flops, macro and a capture register beside each bank. The 2048 x 64 macro drives
+DOUT 9.0 ns after the clock at the slow corner, which leaves no time to cross the
+die. The whole-block placement showed the former single capture register behind the
+8:1 bank-select mux missing setup by up to 1.57 ns. Each bank's capture is a
+``tev_gated_reg`` clocked only in the cycle after that bank was read, with its
+enable taken straight from a flop, so DOUT meets one flop's setup next to its macro
+and no hold multiplexer is needed. The bank select follows the captures in the next
+cycle and feeds the builder's read-data FIFO, which registers it. The output
+register of the old path is gone, and the decision register of the write split takes
+its cycle, so ``Cfg.MemReadLatency`` is 4. The eight captures cost 512 flops and
+eight clock gates against the 128 flops of the old capture and output registers.
 
 Pages
 -----
@@ -929,12 +958,12 @@ A chain walk costs one next-pointer read a page. At the top level the builder wa
 at most 12 cycles for the round-robin next-table port, the read takes three cycles,
 and returning the page and stepping on take two more, 17 cycles in all. A discard
 also reads the close line of each section with data before its walk: at most 12
-cycles at the memory port, three cycles of latency and one to load the page count,
-16 cycles, on a section that has at least one page and whose last page needs no
+cycles at the memory port, four cycles of latency and one to load the page count,
+17 cycles, on a section that has at least one page and whose last page needs no
 next-pointer read. A section of ``n`` pages therefore takes at most
-``16 + 17 (n - 1) + 2 = 17 n + 1`` cycles, within ``20 n``. The fixed 200 cycles cover
+``17 + 17 (n - 1) + 2 = 17 n + 2`` cycles, within ``20 n``. The fixed 200 cycles cover
 the four record reads of a discard (at most eight cycles each), a burst already
-offered (four lines that can each wait 13 cycles at a bank, plus three cycles of read
+offered (four lines that can each wait 13 cycles at a bank, plus four cycles of read
 latency), the close-line reads of a preparation already issued, the link steps of
 both walks and the acknowledge. With the close line a section of the 4 KiB cap takes
 17 pages, so ``P`` in the bound of the specification is at most 2 x 12 x 17 = 408 and
@@ -944,8 +973,8 @@ pages a section.
 The tests ``builder_reset_stall_ready`` and ``builder_reset_stall_pause`` give every
 port its slowest grant (12 cycles at the next table and at the memory, four at the
 descriptor store) and cut a readout of about 180 pages with a discard of the same
-size running. The longest reset we saw was 4,359 cycles (``builder_min_reset_stall_pause``),
-against bounds near 7,100 for the pages of those events.
+size running. The longest reset we saw was 4,227 cycles (``builder_reset_stall_pause``,
+at the read latency of four), against bounds near 7,100 for the pages of those events.
 
 Flops
 ~~~~~
@@ -994,7 +1023,8 @@ orders, and a 64 x 64 macro is 50,500 um2 against about 18,000 um2 for the 360
 flops. The read-data FIFO would need two 64 x 32 two-port macros of 52,600 um2 each
 for 25,000 um2 of flops. Its depth is set by the credits that keep the stream busy:
 with seven lines ``builder_utilization`` gives 98.7 % at the three-cycle read
-latency (96.8 % at four), against 99.8 % with eight.
+latency (96.8 % at four), against 99.8 % with eight. At the present read latency of
+four, eight lines give 99.49 %.
 
 The readout FIFO holds two words, the fewest that pass a word a cycle, because
 ``tev_fifo`` does not take a word while full. With two words ``top_target_rdo_util``
