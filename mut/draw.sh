@@ -259,6 +259,11 @@ done
 
 for file in "${units[@]}"; do
   unit=$(basename "$file" .sv)
+  # A package of constants and types has no line that an operator can take.
+  if grep -q '^package ' "$file" && [[ -z $(candidates "$file") ]]; then
+    echo "$unit: constants and types only, no line to draw"
+    continue
+  fi
   quota=$(awk -v t="$total" -v n="${unit_lines[$file]}" -v all="$logic_lines" \
     'BEGIN { q = int(t * n / all + 0.5); print (q < 3) ? 3 : q }')
   read -r have have_control < <(awk -F'\t' -v file="$file" '
