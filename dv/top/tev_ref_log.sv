@@ -177,8 +177,8 @@ module tev_ref_log
   endtask
 
   // A timeout found in cycle n waits from n + 2
-  task automatic report_timeout(viol_code_e code, int id, evt_cnt_t evt, bc_cnt_t bc,
-                                longint ready, int slot, logic [7:0] slots);
+  task automatic report_timeout(viol_code_e code, int id, evt_cnt_t evt, bc_cnt_t bc, longint ready,
+                                int slot, logic [7:0] slots);
     timeouts.push_back('{code: code, kind: 3'd0, evt: evt, bc: bc, orbit: '0, classes: '0,
                        cluster: '0, cycle: tb_top.u_model.cycle, run_cycles: run_count,
                        ready_cycle: ready, frozen: tb_top.u_model.halted, id: id, slot: slot,
@@ -214,8 +214,11 @@ module tev_ref_log
           if (other == candidate) continue;
           ahead = 1;
           for (int held = 0; held < Slots; held++) begin
-            if (timeouts[other].slots[held] &&
-                rotation_distance(pointer, held) >= rotation_distance(pointer, slot))
+            if (timeouts[other].slots[held] && rotation_distance(
+                    pointer, held
+                ) >= rotation_distance(
+                    pointer, slot
+                ))
               ahead = 0;
           end
           if (ahead) first = 0;
@@ -229,8 +232,7 @@ module tev_ref_log
   function automatic int ready_count();
     int ready;
     ready = 0;
-    while (ready < timeouts.size() && timeouts[ready].ready_cycle <= tb_top.u_model.cycle)
-      ready++;
+    while (ready < timeouts.size() && timeouts[ready].ready_cycle <= tb_top.u_model.cycle) ready++;
     return ready;
   endfunction
 
@@ -239,9 +241,9 @@ module tev_ref_log
   task automatic rotation_choice(output int chosen, output int choices[$]);
     int ready;
     int best;
-    ready = ready_count();
+    ready  = ready_count();
     chosen = 0;
-    best = Slots;
+    best   = Slots;
     for (int index = 0; index < ready; index++) begin
       if (rotation_distance(rotation_pointer, timeouts[index].slot) < best) begin
         best   = rotation_distance(rotation_pointer, timeouts[index].slot);
@@ -309,7 +311,7 @@ module tev_ref_log
     bit     read;
     int     drops_before;
     int     chosen;
-    int     choices[$];
+    int     choices      [$];
     int     ready;
     bit     member;
     made = 0;

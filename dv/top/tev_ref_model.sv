@@ -1608,8 +1608,13 @@ module tev_ref_model
     event_slot[id]  = chosen;
     event_slots[id] = maybe | NumSlots'(1) << chosen;
     if (debug)
-      $display("MODEL cycle %0d: evt %06h gets slot %0d (may hold %b)", cycle, events[id].evt,
-               chosen, event_slots[id]);
+      $display(
+          "MODEL cycle %0d: evt %06h gets slot %0d (may hold %b)",
+          cycle,
+          events[id].evt,
+          chosen,
+          event_slots[id]
+      );
   endtask
 
   // A timeout counts, halts and frees its slot only when its log entry is made. An L1
