@@ -91,8 +91,9 @@ previous pass, with the eight-deep queue of closes with data in every link. The
 "result" column includes the register stages that the whole-block placement asked
 for: the read capture beside each bank, the link clock-gate enables from flops, the
 APB response from flops and the registered pending counts, the accept bus of
-the expected events (see Expected events) and the registered bank and write valid of
-each link's head line (see Event memory).
+the expected events (see Expected events) the registered bank and write valid of
+each link's head line, and the registered decisions of the memory arbiter with the
+line each link presents a cycle after its request (see Event memory).
 
 .. list-table::
    :header-rows: 1
@@ -105,8 +106,8 @@ each link's head line (see Event memory).
    * - one link receiver
      - 70,000 with its lane
      - 87,720
-     - 73,280
-     - 802
+     - 74,260
+     - 818
    * - one injector lane
      -
      - 7,600
@@ -115,67 +116,66 @@ each link's head line (see Event memory).
    * - control path (``tev_ctrl``)
      - 0.95 mm2 for all of these
      - 308,100
-     - 248,210
-     - 1,816
+     - 251,170
+     - 1,824
    * - register file with counters
      -
      - 240,200 and a 256 x 16 macro
-     - 202,770 and a 256 x 16 macro
+     - 203,400 and a 256 x 16 macro
      - 2,157
    * - builder
      -
      - 134,800
-     - 120,230
-     - 1,340
+     - 120,490
+     - 1,342
    * - memory arbiter
      -
      - 157,900
-     - 175,790
-     - 1,258
+     - 184,420
+     - 1,384
    * - trigger log
      -
      - 40,500
-     - 40,550
+     - 40,610
      - 437
    * - page allocator
      -
      - 35,100
-     - 34,880
+     - 35,240
      - 267
    * - descriptor store
      -
      - 32,200
-     - 23,500
+     - 23,590
      - 230
    * - readout interface
      -
      - 18,300
-     - 17,830
+     - 17,820
      - 139
    * - everything but links and lanes
      - 950,000
      - 972,700
-     - 869,380
+     - 882,360
      -
    * - whole block
      - 1,790,000 (40 % of the macros is 1,870,000)
      - 2,116,500
-     - 1,818,640
-     - 17,765
+     - 1,843,430
+     - 18,093
 
-The block is at 38.9 % of the macro area (4,677,163 um2 of macros in 27 instances),
-so the target is met with 0.05 mm2 to spare. The largest saving is the close line:
+The block is at 39.4 % of the macro area (4,677,163 um2 of macros in 27 instances),
+so the target is met with 0.03 mm2 to spare. The largest saving is the close line:
 the length, CRC and flags of a section with data go to line 0 of its first page, so
 the queue of eight closes with data left every link (see Closes). The event
 controller lost its twelve expected-event multiplexers to a copy bus (see Expected
 events), the builder its per-link descriptors, and the counters, register file and
 trigger receiver moved wide registers behind clock gates and sized the pending
 counts by the rate of their own events. The memory arbiter grew by the eight read
-captures (512 flops). The accept bus added 23,800 um2 over the controller and
-the links. A link with its lane is 9,100 um2 over its own budget, which the rest of
-the block covers. The table predates the two-cycle write of the memory arbiter (see
-Event memory), whose 318 flops (16 in each link, 126 in the arbiter) and the builder's
-extra read stage of two flops have not been through ``make synth`` yet.
+captures (512 flops) and by its registered decisions (126 flops), and every link by
+the 16 flops of the line it presents. The accept bus added 23,800 um2 over the
+controller and the links. A link with its lane is 10,100 um2 over its own budget,
+which the rest of the block covers.
 
 Event memory
 ------------
