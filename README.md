@@ -111,7 +111,8 @@ same figure as in the CI run above.
   section with data, and one ordered close path per link with a record per slot.
 - Trigger sequence checker with the trigger inputs registered at the port, L1 and
   L2 windows and timeouts, thirteen violation codes with their actions, per-code
-  counters, interrupt and halt mask.
+  counters, interrupt and halt mask. Waiting timeout entries are made in rotation over
+  the slots, so a timeout waits for at most seven others.
 - Eight event slots, an ordered event queue in L1A order, a registered copy bus from
   which every link loads its expected event and the one after it, an accept bus that
   carries each L1-accepted event in the cycle after its accept, and readout or
@@ -122,8 +123,11 @@ same figure as in the CI run above.
 - 512 pages of 256 bytes striped over eight banks of 2048 x 64 bits, a free list of
   eight residue rings with rotating grants, a prefetch queue, four spare pages per
   link, and a next-pointer table.
-- Bank arbiters that serve the fullest line FIFO first and hold read bursts, with
-  the read data of each bank captured beside its macro.
+- Bank arbiters that serve the fullest line FIFO first and hold read bursts. They
+  start from the registered bank and write valid of each link's head line, register
+  their decisions, and select the write data a cycle later from the line that each
+  link presents from registers. The read data of each bank is captured beside its
+  macro, four cycles after the read is granted.
 - Descriptor store in three 64 x 64 macros, holding the trigger record and the close
   record of every section (first page, data bit, flags of a section without data).
 - Three-stage event builder that reads the close lines of the next event ahead of
@@ -156,14 +160,14 @@ The figures are of this revision unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.98 % | `make test` (`top_target_rdo_util`) |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.08 % | `make test` (`top_target_dead_time`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 38.7 % (1.811 mm2 of cells, 4.677 mm2 of macros, 17,717 flops) | `make synth` |
-| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.226 ns, 0 failing endpoints | `make sta` |
-| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.956 ns, 0 failing endpoints | `make sta` |
-| worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,267 / 1,162 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
+| standard-cell area against SRAM macro area | below 40 % | 39.4 % (1.843 mm2 of cells, 4.677 mm2 of macros, 18,093 flops) | `make synth` |
+| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.225 ns, 0 failing endpoints | `make sta` |
+| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.955 ns, 0 failing endpoints | `make sta` |
+| worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,154 / 1,166 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
 | RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 97.0 % (2,577 of 2,657) over 266 tests, all passing | `make coverage` |
 | cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
 | mutants killed or proved equivalent | all, at most two waived | all 144 rows: 135 killed, 7 proved equivalent (six by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived. M098 survived its earlier tests and is killed by `link_rx_ahead_skip`, run on this revision | `make mutants`, `mut/run.sh M098` |
@@ -267,9 +271,8 @@ not cut, because the layout of `tev_mem_arb` misses setup and hold.
 | --- | --- |
 | A link can give up as stray a header ahead by one (its expected event was skipped by the front end) whose HEADER comes within three cycles of the close that made its event the next one (`doc/interface.rst`, Header check). The section of that event is lost for the link, and the event closes without it. | The copy of the event after the expected one is sent on the copy bus after the close that asks for it, and a header is checked with it from the ninth cycle after the close. A front end that follows the protocol never meets this case, because its sections carry the expected event. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
-| The model follows the design's order of timeouts entered together, also when their codes differ in `HALT_MASK`, once a log row or the first-violation registers show it (`top_timeout_halt_split_*`, `top_timeout_first_alternative`). Until then it bounds `busy` and the slot and page counts for every allowed order, and it narrows only the halt cause, `DT_HALT` and `DT_TOTAL` to the order found, never the slot and page bounds. | The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. `STATUS.HALTED` is not predicted between the two entries, and a test must read the first violation or the log rows before `LOG_STATUS` when the written count can differ. |
+| The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
-| Waiting timeouts are entered lowest slot first, so a timeout of a high slot can wait while lower slots keep timing out in the free cycles, and its slot stays unusable meanwhile. | The specification allows any order and bounds no wait. Taking the oldest first would bound it. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
 | The layout of `tev_mem_arb` misses setup at the slow corner by 0.521 ns (total -4.931 ns, 25 endpoints) and hold by 0.118 ns at the slow corner (4 endpoints) and 0.008 ns at the fast corner (1 endpoint), after three attempts (`make pnr UNIT=tev_mem_arb`). Every net is routed with no DRC violation, and setup at the fast corner is met. | The failing setup paths start at `wr_req` (a link's request), go through the bank arbiters and the write-data and row multiplexers of a bank, and end at its `pin_wdata` and `pin_addr` registers across the 3,380 um die, with delay cells of the hold repair on the shared multiplexer chain. After clock-tree synthesis the worst was -0.022 ns on one endpoint. The hold misses are at the data inputs of two banks, like those the descriptor store repairs with a larger margin after global routing. The fix belongs in the RTL: a registered bank choice for the head line of each link, so that the arbiter starts from flops. The first two attempts stopped in global routing with the ports above and below the banks. |
 | The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block. | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). The slack column of `syn/port_budget.txt` shows how much each port can lose. The budget must be written again when the RTL changes. |
