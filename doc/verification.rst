@@ -1028,8 +1028,21 @@ connects an output of ``tev_link_parse``. They left the table, and the same draw
 again added M164 and M165 for that unit. The accept bus then removed the lines of
 M018, M108 and M110 (the copy-bus load of an L1 accept in ``tev_mec``), and the draw
 over that revision gave the moved lines their new numbers and added M166 to M168 for
-``tev_mec``. The table holds 144 rows, 84 of them on control lines, and every unit
-has at least three. The rows per unit are:
+``tev_mec``.
+
+The split of the register file moved the thirteen rows of ``tev_regs.sv`` to its parts
+with their text unchanged. The registered bank and decisions of the memory arbiter,
+the line that a link presents and the rotation of the timeout entries moved rows of
+``tev_mem_arb``, ``tev_link_store``, ``tev_link_rx``, ``tev_trig_rx``, ``tev_top``
+and ``tev_pkg``. The draw over this revision (``mut/draw.sh -a 100 -s tev3``) gave
+them their new numbers, removed none, and added M169 to M174 for the units below
+their share (``tev_link_store``, ``tev_regs``, ``tev_regs_access`` and
+``tev_regs_config``). ``tev_regs_pkg`` holds only constants and types, so the draw
+passes over it. Two more rows each were drawn on the changed files of the arbiter, the
+link store and the trigger receiver (M175 to M180, ``mut/draw.sh -n 2 -s tev3``). The
+table was committed before any of these rows ran. It holds 156 rows, 87 of them on
+control lines, and every unit with a line of logic has at least three. The rows per
+unit are:
 
 .. list-table::
    :header-rows: 1
@@ -1038,20 +1051,20 @@ has at least three. The rows per unit are:
      - units
    * - 14
      - ``tev_link_parse``
-   * - 13
-     - ``tev_regs``
    * - 9
-     - ``tev_bld_fetch``
+     - ``tev_bld_fetch``, ``tev_link_store``, ``tev_trig_rx``
+   * - 8
+     - ``tev_regs_access``
    * - 7
-     - ``tev_mec``, ``tev_trig_rx``
+     - ``tev_mec``
    * - 6
-     - ``tev_bld_pack``, ``tev_fifo``, ``tev_link_store``
+     - ``tev_bld_pack``, ``tev_fifo``
    * - 5
-     - ``tev_pattern_lane``, ``tev_trig_log``
+     - ``tev_mem_arb``, ``tev_pattern_lane``, ``tev_trig_log``
    * - 4
-     - ``tev_bld_lines``, ``tev_counters``, ``tev_page_alloc``
+     - ``tev_bld_lines``, ``tev_counters``, ``tev_page_alloc``, ``tev_regs_command``
    * - 3
-     - every other unit of ``rtl/`` and ``rtl/common/`` (18 units)
+     - every other unit of ``rtl/`` and ``rtl/common/`` (19 units)
 
 On the revision before the accept bus we ran 102 rows of the table of that time with
 ``mut/run.sh -j 3``. These were the re-numbered rows but M077 (see below), the 17
