@@ -455,9 +455,11 @@ faults were found.
      - The link presents the bank and write valid of its head line from registers,
        computed for the next cycle with the head taken and kept and chosen by the
        arbiter's ready. The arbiter compares the registered bank with its own
-       number. The macro inputs of the arbiter get the hold margin after global
-       routing that the descriptor store uses. No write moves by a cycle, so the
-       line FIFO bound of R18 stands.
+       number, registers its decisions, and selects the write data and row a cycle
+       later from the line that each link presents from registers, so a read takes
+       four cycles. The ready of a write stays in the cycle of its request, so the
+       line FIFO bound of R18 stands. The macro inputs of the arbiter get the hold
+       margin after global routing that the descriptor store uses.
      - ``make pnr UNIT=tev_mem_arb``; the memory and link tests with the bank
        assertions of ``tev_mem_arb`` and ``tev_link_store``; ``top_r18_one_word_end``,
        ``top_r18_one_word_no_end`` and ``top_residue_worst`` with the overflow

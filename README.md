@@ -207,38 +207,24 @@ injector lane are laid out once each.
 
 Every port of a unit has separate maximum and minimum delays. The maximum delays come
 from `syn/port_budget.txt`, which `make budget` writes from the timing of the whole
-block: an input arrives when the unit that drives it delivers it in the `make synth`
-netlist, and an output must leave the receiving unit the time its logic takes there,
-each with 0.5 ns of wire. A fixed split of the period (2.5 ns in the sender, 2.5 ns of
-wire, 7.5 ns in the receiver), which the previous layouts used, failed every unit on
-its handshakes, whose ready depends on its valid in the same cycle, although the
-whole block meets setup on them (`doc/design.rst`, Port budget). The minimum delays
-are fixed, and the ports of `tev_top` keep the fixed split.
+block. A path between units is split into the segments of the units it crosses, with
+0.5 ns of wire at every crossing, so that its segments and wires add up to at most the
+period, also for a handshake whose ready depends on its valid and so crosses three
+segments (`doc/design.rst`, Port budget). The earlier table gave each side of a path
+its whole slack, so two units that each met their budget could miss together. The
+minimum delays are fixed, and the ports of `tev_top` keep a fixed split of the
+period. A unit meeting its own budget is not the sign-off of the block. `make pnr-top`
+writes a timing model of every routed unit at both corners and times `tev_top` from
+them with 0.5 ns on every net between units (`doc/design.rst`, Assembled timing).
 
-| unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow / fast | DRC | state |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `tev_pattern_lane` | 816 | 360 x 300 | +4.600 / 0 / 0 | +5.036 / 0 / 0 | +0.221 / +0.173 | 0 | signed off |
-| `tev_page_alloc` | 3,405 | 800 x 520 | +3.507 / 0 / 0 | +4.530 / 0 / 0 | +0.267 / +0.056 | 0 | signed off |
-| `tev_rdo` | 1,627 | 258 x 258 | +0.205 / 0 / 0 | +1.241 / 0 / 0 | +0.241 / +0.018 | 0 | signed off |
-| `tev_trig_log` | 3,761 | 900 x 380 | +3.304 / 0 / 0 | +4.610 / 0 / 0 | +0.228 / +0.095 | 0 | signed off |
-| `tev_recovery` | 156 | 150 x 150 | +5.643 / 0 / 0 | +6.194 / 0 / 0 | +0.473 / +0.191 | 0 | signed off |
-| `tev_desc_store` | 4,541 | 1,700 x 420 | +2.721 / 0 / 0 | +5.663 / 0 / 0 | +0.194 / +0.113 | 0 | signed off (third attempt) |
-| `tev_mem_arb` | 24,708 | 3,380 x 1,980 | -0.521 / -4.931 / 25 | +4.141 / 0 / 0 | -0.118 / -0.008 (4 and 1 failing) | 0 | missed after three attempts: every net routed without a DRC violation, setup missed at the slow corner and hold at both (Known issues). The first two stopped in global routing on overflow |
-| `tev_builder` | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
-| `tev_ctrl` | 23,199 | 827 x 827 | +0.733 / 0 / 0 | +1.773 / 0 / 0 | +0.386 / +0.092 | 0 | signed off (second attempt) |
-| `tev_link_rx` | 5,900 | 463 x 463 | +2.042 / 0 / 0 | +4.353 / 0 / 0 | +0.255 / +0.135 | 0 | signed off |
-| `tev_regs` | 16,304 | 800 x 800 | +0.484 / 0 / 0 | +1.604 / 0 / 0 | +0.316 / +0.193 | 0 | signed off (second attempt) |
+The layouts below were made in the order the RTL allowed, and all of them against the
+budget table of the previous revision, which gave each side the whole slack of its
+port. The split table was written from the final netlist after they had started, and
+no unit has been laid out against it yet.
 
-The signed-off units routed every net with no DRC violation. The port budget of
-`tev_page_alloc`, `tev_rdo`, `tev_trig_log`, `tev_recovery` and `tev_builder` was
-taken from the `make synth` netlist of the revision before the accept bus, with the
-ports of `tev_top` given 0.5 ns more, and that of `tev_pattern_lane` and
-`tev_link_rx` from this revision. On their ports the committed table is looser or at
-most 0.05 ns tighter (`tev_trig_log`, one input; `tev_builder`, four ports by up to
-0.04 ns), which their worst slack covers. The other units used the committed table.
-The figures come from `syn/pnr_report.sh` on the layouts of
-`make pnr UNIT=<unit>`, those of `tev_ctrl`, `tev_regs` and `tev_mem_arb` on the RTL of
-this revision.
+LAYOUT_TABLE
+
+LAYOUT_NOTES
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
 The descriptor store and the memory arbiter therefore have their macros placed so
@@ -246,7 +232,7 @@ that every macro pin faces one channel of logic, and their ports on the edges of
 channel (`syn/pnr.mk`, `syn/desc_store_macros.tcl`). With the ports above and below
 the macros, global routing overflowed where their wires crossed the gaps between
 macros. The descriptor store also needs a hold repair with a margin of 0.5 ns after
-global routing (`syn/desc_store_hold.tcl`), because its routed clock tree left the
+global routing (`syn/hold_margin.tcl`), because its routed clock tree left the
 macro inputs up to 0.34 ns less hold slack than the estimate at global routing.
 
 ## Release
