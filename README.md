@@ -67,22 +67,23 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 120 minutes on a two-core machine.
 
 The figures below come from `.ci/run` on a fresh clone of this revision's RTL, tests
-and scripts (before the last edits of this README), with an empty HOME, held to five
-cores of the 8-core build machine (`taskset -c 0-4`) while a unit layout ran beside it
-on three threads. The run passed.
+and scripts (before the last edits of the layout scripts and documents), with an empty
+HOME, on the eight cores of the build machine while four unit layouts, the full
+mutant run at low priority and a gate-level build ran beside it (load average 15 to
+19). The run passed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 7 s | 0.1 core-minutes |
-| `make coverage` | 20 minutes | 39.2 core-minutes (266 tests) |
-| `make elab` | 6 s | 0.1 core-minutes |
-| `make formal` | 3 minutes | 3.4 core-minutes |
-| `make mutants-ci` | 8 minutes | 21.3 core-minutes (36 rows) |
-| total | 32 minutes | 64.1 core-minutes (the rows are rounded) |
+| `make lint` | 9 s | 0.1 core-minutes |
+| `make coverage` | 29 minutes | 51.1 core-minutes (270 tests) |
+| `make elab` | 9 s | 0.2 core-minutes |
+| `make formal` | 3.5 minutes | 3.7 core-minutes |
+| `make mutants-ci` | 15 minutes | 31.3 core-minutes (39 rows) |
+| total | 47 minutes | 86.5 core-minutes (the rows are rounded) |
 
-That is under the limit of 100 core-minutes. The CPU time depends on the load of the
-machine. The run before this one, on all eight cores with three layouts beside it
-(load average 6 to 18) and ten fewer tests, took 83.5 core-minutes.
+That is under the limit of 100 core-minutes, with less margin than before. The CPU
+time depends on the load of the machine. The run of the revision before, held to five
+cores with one layout beside it and four fewer tests, took 64.1 core-minutes.
 
 The unit testbenches compile their C++ at `-O0`, since most of their
 tests run for milliseconds, and Verilator unrolls no loop past 8,000 statements,
@@ -91,15 +92,15 @@ from being copied. Every testbench compiles on two jobs, because Verilator split
 C++ into as many groups as it has jobs, and the `tb_top` coverage build took 14.3
 core-minutes in four groups against 11.0 in two.
 
-CI runs every fourth row of the mutant table (36 of 144) and `make mutants` runs all
+CI runs every fourth row of the mutant table (39 of 156) and `make mutants` runs all
 of them. The CI share (`mut/run.sh -e 4 -p`) would take the eqy proofs of rows
 marked `equivalent (proved)` as given, but holds none, and it takes its waived row
 M078 as given and reports it as not run, since a waived row runs every test of its
 unit, the top-level ones on an unoptimized `tb_top` among them. `make mutants` runs every row and every proof again. A testbench is built
 on the unchanged copy only when a mutant first needs it, and only the tests that
-killed a mutant are run there again. Measured with `mut/run.sh -e 4 -p -j 3` under the
-same load, these two changes brought the CI share from 33.7 to 21.3 core-minutes, the
-same figure as in the CI run above.
+killed a mutant are run there again. Measured with `mut/run.sh -e 4 -p -j 3` on an
+earlier revision, these two changes brought the CI share from 33.7 to 21.3
+core-minutes.
 
 ## Features
 
@@ -168,13 +169,14 @@ The figures are of this revision unless a row says otherwise.
 | worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.225 ns, 0 failing endpoints | `make sta` |
 | worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.955 ns, 0 failing endpoints | `make sta` |
 | worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,154 / 1,166 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
-| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 97.0 % (2,577 of 2,657) over 266 tests, all passing | `make coverage` |
+| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 97.1 % (2,642 of 2,722) over 270 tests, all passing | `make coverage` |
 | cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | all 144 rows: 135 killed, 7 proved equivalent (six by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived. M098 survived its earlier tests and is killed by `link_rx_ahead_skip`, run on this revision | `make mutants`, `mut/run.sh M098` |
+| mutants killed or proved equivalent | all, at most two waived | 156 rows: 146 killed, 7 proved equivalent (M162 and five more by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived, M180 survived and its proof not finished (Known issues) | `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | ten units of eleven sign off. `tev_mem_arb` routes every net without a DRC violation and misses setup by 0.521 ns (slow corner, 25 endpoints) and hold by 0.118 ns (slow) and 0.008 ns (fast) (see Layout) | `make pnr` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | eight units of eleven sign off. `tev_ctrl`, `tev_regs` and `tev_mem_arb` have no final layout of this RTL (see Layout) | `make pnr` |
+| timing of the assembled block from the routed units, setup and hold at both corners | no negative slack | not run on eleven routed units (see Layout) | `make pnr-top` |
 
 The busy fraction rose from 3.53 % before the close line, because the claim of a link
 grew to nine pages with its close line, the page reserve to 108 and the spares to four
@@ -222,34 +224,62 @@ budget table of the previous revision, which gave each side the whole slack of i
 port. The split table was written from the final netlist after they had started, and
 no unit has been laid out against it yet.
 
-LAYOUT_TABLE
+| unit | RTL | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow / fast | DRC | state |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tev_pattern_lane` | unchanged | 816 | 360 x 300 | +4.600 / 0 / 0 | +5.036 / 0 / 0 | +0.221 / +0.173 | 0 | signed off |
+| `tev_page_alloc` | unchanged | 3,410 | 800 x 520 | +3.667 / 0 / 0 | +4.722 / 0 / 0 | +0.246 / +0.053 | 0 | signed off |
+| `tev_rdo` | unchanged | 1,687 | 258 x 258 | +0.389 / 0 / 0 | +1.638 / 0 / 0 | +0.248 / +0.111 | 0 | signed off |
+| `tev_trig_log` | unchanged | 3,784 | 900 x 380 | +3.451 / 0 / 0 | +4.613 / 0 / 0 | +0.248 / +0.111 | 0 | signed off |
+| `tev_recovery` | unchanged | 156 | 150 x 150 | +5.643 / 0 / 0 | +6.194 / 0 / 0 | +0.473 / +0.191 | 0 | signed off |
+| `tev_desc_store` | unchanged | 4,541 | 1,700 x 420 | +2.721 / 0 / 0 | +5.663 / 0 / 0 | +0.194 / +0.113 | 0 | signed off |
+| `tev_builder` | unchanged | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
+| `tev_link_rx` | presented line | 6,213 | 470 x 470 | +0.134 / 0 / 0 | +1.487 / 0 / 0 | +0.241 / +0.153 | 0 | signed off |
+CTRL_ROW
+| `tev_regs` | split into parts | | 800 x 800 | +0.02 at global routing | | | | detailed routing not finished in this session |
+| `tev_mem_arb` | registered decisions | | 3,380 x 1,980 | -0.05 / -0.05 / 1 at global routing | | +0.467 (slow) at global routing | | detailed routing not finished in this session; two attempts missed at global routing (Known issues) |
 
-LAYOUT_NOTES
+The seven units whose RTL did not change were laid out again on this machine from
+the committed scripts and gave the figures above. The link receiver is that of the
+final RTL. The figures come from `syn/pnr_report.sh` on the layouts of
+`make pnr UNIT=<unit>`, and those at global routing from its reports. The layouts of
+`tev_regs` and `tev_mem_arb` were still in detailed routing when this revision was
+written, so they have no final row.
+
+`make pnr-top` ran once on the eight routed units of this list with the other three
+timed from their synthesized netlists (`PNR_TOP_SYNTH_UNITS=1`). It failed, as it
+must while a unit has no layout. Its worst setup paths are the reset nets of the
+routed units, which also drive the unbuffered resets of the synthesized units, so no
+figure of that run is a timing of the block.
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
 The descriptor store and the memory arbiter therefore have their macros placed so
 that every macro pin faces one channel of logic, and their ports on the edges of that
 channel (`syn/pnr.mk`, `syn/desc_store_macros.tcl`). With the ports above and below
 the macros, global routing overflowed where their wires crossed the gaps between
-macros. The descriptor store also needs a hold repair with a margin of 0.5 ns after
-global routing (`syn/hold_margin.tcl`), because its routed clock tree left the
-macro inputs up to 0.34 ns less hold slack than the estimate at global routing.
+macros. The descriptor store and the memory arbiter also get a hold repair with a
+margin of 0.5 ns after global routing (`syn/hold_margin.tcl`), because the routed
+clock tree of the descriptor store left its macro inputs up to 0.34 ns less hold slack
+than the estimate at global routing, and the arbiter's layout missed hold at the data
+inputs of two banks in the same way.
 
 ## Release
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut, because the layout of `tev_mem_arb` misses setup and hold.
+not cut, because the layout of `tev_mem_arb` has not signed off and the timing of the
+assembled block has not run on eleven routed units.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
 | no known data corruption or hang | met for a front end that follows the protocol. A header ahead by one (after a front end skipped an event) that comes within three cycles of the close before it can be given up as stray, as the specification states (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passes in 64.1 core-minutes against a limit of 100 (Build and test) |
-| every mutant killed or proved equivalent, at most two waived | met: 135 killed, 7 proved equivalent, 2 waived (`make mutants`, with M098 run again on this revision) |
+| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passes in 86.5 core-minutes against a limit of 100 (Build and test) |
+| `make synth` under 40 % with every register stage in | met: 39.4 % |
+| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: `make mutants` over all 156 rows killed 146 and proved 7 equivalent, with M078 and M119 waived. M180 survived its tests, and the Yosys equivalence check that its reason names had not finished when this revision was written (Known issues) |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
-| synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`) |
-| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: ten units of eleven sign off. `tev_mem_arb` misses setup by 0.521 ns on 25 endpoints at the slow corner and hold by 0.118 ns and 0.008 ns on 4 and 1 endpoints (Layout) |
+| synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`: `gls_reset`, `gls_cells`, `gls_top_smoke` and `gls_top_reset_traffic` pass) |
+| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: eight units sign off, `tev_ctrl`, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
+| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not met: it needs a layout of every unit (Layout) |
 
 ## Known issues
 
@@ -260,8 +290,9 @@ not cut, because the layout of `tev_mem_arb` misses setup and hold.
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
-| The layout of `tev_mem_arb` misses setup at the slow corner by 0.521 ns (total -4.931 ns, 25 endpoints) and hold by 0.118 ns at the slow corner (4 endpoints) and 0.008 ns at the fast corner (1 endpoint), after three attempts (`make pnr UNIT=tev_mem_arb`). Every net is routed with no DRC violation, and setup at the fast corner is met. | The failing setup paths start at `wr_req` (a link's request), go through the bank arbiters and the write-data and row multiplexers of a bank, and end at its `pin_wdata` and `pin_addr` registers across the 3,380 um die, with delay cells of the hold repair on the shared multiplexer chain. After clock-tree synthesis the worst was -0.022 ns on one endpoint. The hold misses are at the data inputs of two banks, like those the descriptor store repairs with a larger margin after global routing. The fix belongs in the RTL: a registered bank choice for the head line of each link, so that the arbiter starts from flops. The first two attempts stopped in global routing with the ports above and below the banks. |
-| The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block. | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). The slack column of `syn/port_budget.txt` shows how much each port can lose. The budget must be written again when the RTL changes. |
+| The layout of `tev_mem_arb` has not signed off. After the bank and write valid came from registers, global routing showed -0.08 ns of setup at the slow corner, and that layout was stopped there in favour of the registered decisions. With the registered decisions, global routing showed -0.05 ns on one endpoint, a path from `wr_req` through the bank compare and the arbiter to `wr_ready`. The layout of the registered decisions was still in detailed routing when this revision was written (`make pnr UNIT=tev_mem_arb`). | In both layouts the setup paths carry hold repair cells (about 0.6 ns each, 4 to 7 on a path) on the chains from the inputs, because the clock reaches the registers of the arbiter about 1.8 ns after the edge across its 3,380 um die, while the budget lets an input change 0.5 ns after the edge, so every path from an input to a register needs about 1.5 ns of minimum delay. Registering the decisions moved the write data off those chains, but the bank and valid inputs still feed both the decision registers and the ready of the handshake. What is left to try: a clock tree with less insertion delay for the registers of this unit (the tree is balanced with the macros by delay buffers), a hold budget that takes the insertion delay of the launching unit from the assembled timing, or a write ready one cycle after the request, which moves the line FIFO bound of R18. |
+| Mutant M180 (`older = '1;` for `older = '0;` in `tev_trig_rx`) survives its tests. Its row names the Yosys equivalence check of `tev_trig_rx` in `mut/equiv.sh` as the reason, and that check had not finished when this revision was written (`mut/run.sh M180`). | `older` is read only when a decision is applied, which needs a candidate, and the loop over the candidates always overwrites the default with the older entries of the first one. Until the check completes the row counts as a survivor, not as proved. |
+| The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block, less the shares of the split. Every layout of this revision was made against the table of the previous revision, before the split. The assembled timing of `make pnr-top` has not run on all eleven units (Layout). | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). `make pnr-top`, not the budget, is the sign-off of the block. It has no top-level clock tree: the clock reaches every unit pin at the edge, and skew between units is covered only by the 0.5 ns wire allowance on setup. The models of `write_timing_model` carry one delay per arc, so the check applies the earliest delay of each output, measured beside the model, for hold. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
