@@ -1066,6 +1066,17 @@ unit are:
    * - 3
      - every other unit of ``rtl/`` and ``rtl/common/`` (19 units)
 
+On this revision we ran every row of the table with ``mut/run.sh -j 3``, the run of
+``make mutants``, after the table was committed. 146 rows were killed, every one by a
+test that passes on the unchanged copy. Seven were proved equivalent, M016 by the
+Yosys equivalence check of ``tev_trig_rx`` and M063, M077, M097, M123, M159 and M162 by
+eqy, whose configuration of M162 names the parts of the register file. M078 and M119
+survived as waived. M180 survived its tests. Its line gives ``older`` a default that is
+read only when a decision is applied, and a decision needs a candidate whose entry
+overwrites it, so its row names the Yosys equivalence check of ``tev_trig_rx`` as the
+reason. That check (``mut/run.sh M180``) had not finished when this section was
+written, so M180 counts as a survivor.
+
 On the revision before the accept bus we ran 102 rows of the table of that time with
 ``mut/run.sh -j 3``. These were the re-numbered rows but M077 (see below), the 17
 rows drawn then (M149 to M165), the 15 rows of the CI share on unmoved lines, and
