@@ -235,8 +235,8 @@ no unit has been laid out against it yet.
 | `tev_builder` | unchanged | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
 | `tev_link_rx` | presented line | 6,213 | 470 x 470 | +0.134 / 0 / 0 | +1.487 / 0 / 0 | +0.241 / +0.153 | 0 | signed off |
 CTRL_ROW
-| `tev_regs` | split into parts | | 800 x 800 | +0.02 at global routing | | | | detailed routing not finished in this session |
-| `tev_mem_arb` | registered decisions | | 3,380 x 1,980 | -0.05 / -0.05 / 1 at global routing | | +0.467 (slow) at global routing | | detailed routing not finished in this session; two attempts missed at global routing (Known issues) |
+| `tev_regs` | split into parts | | 800 x 800 | +0.02 at global routing | | | | detailed routing not finished when this revision was written |
+| `tev_mem_arb` | registered decisions | | 3,380 x 1,980 | -0.05 / -0.05 / 1 at global routing | | +0.467 (slow) at global routing | | detailed routing not finished when this revision was written; two attempts missed at global routing (Known issues) |
 
 The seven units whose RTL did not change were laid out again on this machine from
 the committed scripts and gave the figures above. The link receiver is that of the
