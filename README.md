@@ -175,7 +175,7 @@ The figures are of this revision unless a row says otherwise.
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | eight units of eleven sign off. `tev_ctrl`, `tev_regs` and `tev_mem_arb` have no final layout of this RTL (see Layout) | `make pnr` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | nine units of eleven sign off. `tev_regs` and `tev_mem_arb` have no final layout of this RTL (see Layout) | `make pnr` |
 | timing of the assembled block from the routed units, setup and hold at both corners | no negative slack | not run on eleven routed units (see Layout) | `make pnr-top` |
 
 The busy fraction rose from 3.53 % before the close line, because the claim of a link
@@ -234,13 +234,13 @@ no unit has been laid out against it yet.
 | `tev_desc_store` | unchanged | 4,541 | 1,700 x 420 | +2.721 / 0 / 0 | +5.663 / 0 / 0 | +0.194 / +0.113 | 0 | signed off |
 | `tev_builder` | unchanged | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
 | `tev_link_rx` | presented line | 6,213 | 470 x 470 | +0.134 / 0 / 0 | +1.487 / 0 / 0 | +0.241 / +0.153 | 0 | signed off |
-CTRL_ROW
+| `tev_ctrl` | timeout rotation | 23,546 | 829 x 829 | +0.610 / 0 / 0 | +1.678 / 0 / 0 | +0.286 / +0.120 | 0 | signed off |
 | `tev_regs` | split into parts | | 800 x 800 | +0.02 at global routing | | | | detailed routing not finished when this revision was written |
 | `tev_mem_arb` | registered decisions | | 3,380 x 1,980 | -0.05 / -0.05 / 1 at global routing | | +0.467 (slow) at global routing | | detailed routing not finished when this revision was written; two attempts missed at global routing (Known issues) |
 
-The seven units whose RTL did not change were laid out again on this machine from
-the committed scripts and gave the figures above. The link receiver is that of the
-final RTL. The figures come from `syn/pnr_report.sh` on the layouts of
+The seven units whose RTL did not change were laid out again from the committed
+scripts and gave the figures above. The link receiver and the control unit are those
+of the final RTL. The figures come from `syn/pnr_report.sh` on the layouts of
 `make pnr UNIT=<unit>`, and those at global routing from its reports. The layouts of
 `tev_regs` and `tev_mem_arb` were still in detailed routing when this revision was
 written, so they have no final row.
@@ -278,7 +278,7 @@ assembled block has not run on eleven routed units.
 | every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: `make mutants` over all 156 rows killed 146 and proved 7 equivalent, with M078 and M119 waived. M180 survived its tests, and the Yosys equivalence check that its reason names had not finished when this revision was written (Known issues) |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`: `gls_reset`, `gls_cells`, `gls_top_smoke` and `gls_top_reset_traffic` pass) |
-| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: eight units sign off, `tev_ctrl`, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
+| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: nine units sign off, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
 | `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not met: it needs a layout of every unit (Layout) |
 
 ## Known issues
