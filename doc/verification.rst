@@ -1073,9 +1073,10 @@ Yosys equivalence check of ``tev_trig_rx`` and M063, M077, M097, M123, M159 and 
 eqy, whose configuration of M162 names the parts of the register file. M078 and M119
 survived as waived. M180 survived its tests. Its line gives ``older`` a default that is
 read only when a decision is applied, and a decision needs a candidate whose entry
-overwrites it, so its row names the Yosys equivalence check of ``tev_trig_rx`` as the
-reason. That check (``mut/run.sh M180``) had not finished when this section was
-written, so M180 counts as a survivor.
+overwrites it, so its row is marked equivalent. The Yosys check of ``mut/equiv.sh``
+matches ``older`` by name and finds the designs unequal there, so ``mut/eqy/M180.eqy``
+compares the ports of ``tev_trig_rx`` instead. That proof had not finished when this
+section was written, so M180 counts as a survivor.
 
 On the revision before the accept bus we ran 102 rows of the table of that time with
 ``mut/run.sh -j 3``. These were the re-numbered rows but M077 (see below), the 17
