@@ -176,7 +176,7 @@ The figures are of this revision unless a row says otherwise.
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
 | layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | nine units of eleven sign off. `tev_regs` and `tev_mem_arb` have no final layout of this RTL (see Layout) | `make pnr` |
-| timing of the assembled block from the routed units, setup and hold at both corners | no negative slack | not run on eleven routed units (see Layout) | `make pnr-top` |
+| timing of the assembled block from the routed units, setup and hold at both corners | no negative slack | not met: run on nine routed units, it misses setup between routed units by up to 1.751 ns at the slow corner (see Layout) | `make pnr-top` |
 
 The busy fraction rose from 3.53 % before the close line, because the claim of a link
 grew to nine pages with its close line, the page reserve to 108 and the spares to four
@@ -245,11 +245,17 @@ of the final RTL. The figures come from `syn/pnr_report.sh` on the layouts of
 `tev_regs` and `tev_mem_arb` were still in detailed routing when this revision was
 written, so they have no final row.
 
-`make pnr-top` ran once on the eight routed units of this list with the other three
-timed from their synthesized netlists (`PNR_TOP_SYNTH_UNITS=1`). It failed, as it
-must while a unit has no layout. Its worst setup paths are the reset nets of the
-routed units, which also drive the unbuffered resets of the synthesized units, so no
-figure of that run is a timing of the block.
+`make pnr-top` ran on the nine routed units of this list with `tev_regs` and
+`tev_mem_arb` timed from their synthesized netlists (`PNR_TOP_SYNTH_UNITS=1`). It
+failed, as it must while a unit has no layout. Its worst setup paths are the reset
+nets of the routed units, which also drive the unbuffered resets of the synthesized
+units, and every hold failure is in or into a synthesized unit. Between routed units
+it found what R24 predicts: at the slow corner, the path from `free_count` of the
+page allocator through the control unit to `trig_wr_valid` of the descriptor store
+misses setup by 1.751 ns, the same path on to `close_ready` of eight links by up to
+0.363 ns, and `log` of the control unit into the trigger log by up to 0.438 ns (12
+endpoints). These units were laid out against the table before the split, which let
+each of them spend the whole slack of these paths.
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
 The descriptor store and the memory arbiter therefore have their macros placed so
@@ -279,7 +285,7 @@ assembled block has not run on eleven routed units.
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`: `gls_reset`, `gls_cells`, `gls_top_smoke` and `gls_top_reset_traffic` pass) |
 | `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: nine units sign off, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
-| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not met: it needs a layout of every unit (Layout) |
+| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not met: it needs a layout of every unit, and on nine routed units it misses setup by up to 1.751 ns between units laid out against the budget before the split (Layout) |
 
 ## Known issues
 
@@ -292,6 +298,7 @@ assembled block has not run on eleven routed units.
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
 | The layout of `tev_mem_arb` has not signed off. After the bank and write valid came from registers, global routing showed -0.08 ns of setup at the slow corner, and that layout was stopped there in favour of the registered decisions. With the registered decisions, global routing showed -0.05 ns on one endpoint, a path from `wr_req` through the bank compare and the arbiter to `wr_ready`. The layout of the registered decisions was still in detailed routing when this revision was written (`make pnr UNIT=tev_mem_arb`). | In both layouts the setup paths carry hold repair cells (about 0.6 ns each, 4 to 7 on a path) on the chains from the inputs, because the clock reaches the registers of the arbiter about 1.8 ns after the edge across its 3,380 um die, while the budget lets an input change 0.5 ns after the edge, so every path from an input to a register needs about 1.5 ns of minimum delay. Registering the decisions moved the write data off those chains, but the bank and valid inputs still feed both the decision registers and the ready of the handshake. What is left to try: a clock tree with less insertion delay for the registers of this unit (the tree is balanced with the macros by delay buffers), a hold budget that takes the insertion delay of the launching unit from the assembled timing, or a write ready one cycle after the request, which moves the line FIFO bound of R18. |
 | Mutant M180 (`older = '1;` for `older = '0;` in `tev_trig_rx`) survives its tests, and no proof of its equivalence has completed. The Yosys check of `mut/equiv.sh` matches `older` by name and finds the two designs unequal there. The eqy proof of `mut/eqy/M180.eqy`, which compares the ports of `tev_trig_rx`, had not finished when this revision was written (`mut/run.sh M180`). | `older` is read only when a decision is applied, which needs a candidate, and the loop over the candidates always overwrites the default with the older entries of the first one. Until a proof completes the row counts as a survivor. |
+| The timing of the assembled block (`make pnr-top`, nine routed units) misses setup at the slow corner between routed units: `free_count` of `tev_page_alloc` through `tev_ctrl` to `trig_wr_valid` of `tev_desc_store` by 1.751 ns and on to `close_ready` of eight links by up to 0.363 ns, and `log` of `tev_ctrl` into `tev_trig_log` by up to 0.438 ns. | These units were laid out against the port budget before the split, which gave each side the whole slack of a path (R24). The split table is committed, and these units are to be laid out again against it, or the paths given a register stage. |
 | The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block, less the shares of the split. Every layout of this revision was made against the table of the previous revision, before the split. The assembled timing of `make pnr-top` has not run on all eleven units (Layout). | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). `make pnr-top`, not the budget, is the sign-off of the block. It has no top-level clock tree: the clock reaches every unit pin at the edge, and skew between units is covered only by the 0.5 ns wire allowance on setup. The models of `write_timing_model` carry one delay per arc, so the check applies the earliest delay of each output, measured beside the model, for hold. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
