@@ -272,8 +272,9 @@ inputs of two banks in the same way.
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut, because the layout of `tev_mem_arb` has not signed off and the timing of the
-assembled block has not run on eleven routed units.
+not cut, because the layouts of `tev_mem_arb` and `tev_regs` have not signed off, the
+timing of the assembled block misses setup between routed units, and one mutant
+has no completed proof.
 
 | release condition | state |
 | --- | --- |
