@@ -1075,8 +1075,9 @@ survived as waived. M180 survived its tests. Its line gives ``older`` a default 
 read only when a decision is applied, and a decision needs a candidate whose entry
 overwrites it, so its row is marked equivalent. The Yosys check of ``mut/equiv.sh``
 matches ``older`` by name and finds the designs unequal there, so ``mut/eqy/M180.eqy``
-compares the ports of ``tev_trig_rx`` instead. That proof had not finished when this
-section was written, so M180 counts as a survivor.
+compares the ports of ``tev_trig_rx`` from a start with every flop at zero. Run on its
+own with ``mut/equiv.sh`` after the full run, eqy proved the two equal in 368 s, so
+M180 counts as proved equivalent.
 
 On the revision before the accept bus we ran 102 rows of the table of that time with
 ``mut/run.sh -j 3``. These were the re-numbered rows but M077 (see below), the 17

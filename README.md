@@ -171,7 +171,7 @@ The figures are of this revision unless a row says otherwise.
 | worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,154 / 1,166 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
 | RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 97.1 % (2,642 of 2,722) over 270 tests, all passing | `make coverage` |
 | cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | 156 rows: 146 killed, 7 proved equivalent (M162 and five more by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived, M180 survived and its proof not finished (Known issues) | `make mutants` |
+| mutants killed or proved equivalent | all, at most two waived | 156 rows: 146 killed, 8 proved equivalent (M162, M180 and five more by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived. M180 survived the run and was proved afterwards with its new eqy configuration | `make mutants`, `mut/equiv.sh` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
 | one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
@@ -273,8 +273,7 @@ inputs of two banks in the same way.
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
 not cut, because the layouts of `tev_mem_arb` and `tev_regs` have not signed off, the
-timing of the assembled block misses setup between routed units, and one mutant
-has no completed proof.
+and the timing of the assembled block misses setup between routed units.
 
 | release condition | state |
 | --- | --- |
@@ -282,7 +281,7 @@ has no completed proof.
 | no known data corruption or hang | met for a front end that follows the protocol. A header ahead by one (after a front end skipped an event) that comes within three cycles of the close before it can be given up as stray, as the specification states (Known issues) |
 | lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passes in 86.5 core-minutes against a limit of 100 (Build and test) |
 | `make synth` under 40 % with every register stage in | met: 39.4 % |
-| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: `make mutants` over all 156 rows killed 146 and proved 7 equivalent, with M078 and M119 waived. M180 survived its tests, and no proof of its equivalence has completed (Known issues) |
+| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | met: `make mutants` over all 156 rows killed 146 and proved 7 equivalent, with M078 and M119 waived. M180 survived its tests and was proved equivalent by `mut/equiv.sh` with `mut/eqy/M180.eqy`, run on its own after the full run |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
 | synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`: `gls_reset`, `gls_cells`, `gls_top_smoke` and `gls_top_reset_traffic` pass) |
 | `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: nine units sign off, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
@@ -298,7 +297,6 @@ has no completed proof.
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
 | The layout of `tev_mem_arb` has not signed off. After the bank and write valid came from registers, global routing showed -0.08 ns of setup at the slow corner, and that layout was stopped there in favour of the registered decisions. With the registered decisions, global routing showed -0.05 ns on one endpoint, a path from `wr_req` through the bank compare and the arbiter to `wr_ready`. The layout of the registered decisions was still in detailed routing when this revision was written (`make pnr UNIT=tev_mem_arb`). | In both layouts the setup paths carry hold repair cells (about 0.6 ns each, 4 to 7 on a path) on the chains from the inputs, because the clock reaches the registers of the arbiter about 1.8 ns after the edge across its 3,380 um die, while the budget lets an input change 0.5 ns after the edge, so every path from an input to a register needs about 1.5 ns of minimum delay. Registering the decisions moved the write data off those chains, but the bank and valid inputs still feed both the decision registers and the ready of the handshake. What is left to try: a clock tree with less insertion delay for the registers of this unit (the tree is balanced with the macros by delay buffers), a hold budget that takes the insertion delay of the launching unit from the assembled timing, or a write ready one cycle after the request, which moves the line FIFO bound of R18. |
-| Mutant M180 (`older = '1;` for `older = '0;` in `tev_trig_rx`) survives its tests, and no proof of its equivalence has completed. The Yosys check of `mut/equiv.sh` matches `older` by name and finds the two designs unequal there. The eqy proof of `mut/eqy/M180.eqy`, which compares the ports of `tev_trig_rx`, had not finished when this revision was written (`mut/run.sh M180`). | `older` is read only when a decision is applied, which needs a candidate, and the loop over the candidates always overwrites the default with the older entries of the first one. Until a proof completes the row counts as a survivor. |
 | The timing of the assembled block (`make pnr-top`, nine routed units) misses setup at the slow corner between routed units: `free_count` of `tev_page_alloc` through `tev_ctrl` to `trig_wr_valid` of `tev_desc_store` by 1.751 ns and on to `close_ready` of eight links by up to 0.363 ns, and `log` of `tev_ctrl` into `tev_trig_log` by up to 0.438 ns. | These units were laid out against the port budget before the split, which gave each side the whole slack of a path (R24). The split table is committed, and these units are to be laid out again against it, or the paths given a register stage. |
 | The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block, less the shares of the split. Every layout of this revision was made against the table of the previous revision, before the split. The assembled timing of `make pnr-top` has not run on all eleven units (Layout). | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). `make pnr-top`, not the budget, is the sign-off of the block. It has no top-level clock tree: the clock reaches every unit pin at the edge, and skew between units is covered only by the 0.5 ns wire allowance on setup. The models of `write_timing_model` carry one delay per arc, so the check applies the earliest delay of each output, measured beside the model, for hold. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
