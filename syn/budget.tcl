@@ -14,7 +14,6 @@ repair_design
 
 set period $clk_period
 set wire $::env(BUDGET_WIRE)
-set insertion $::env(BUDGET_CLOCK)
 set units $::env(BUDGET_UNITS)
 set started [clock seconds]
 
@@ -295,11 +294,11 @@ foreach count [lsort -integer [dict keys $crossing_counts]] {
 }
 
 # Budget time of the sending side of crossing j of k, from the arrival and slack
-# there, on a path from s0 to R. The receiving side is W later. On a path between two
-# registers every crossing moves later by the clock insertion delay of a unit, which
-# layout adds to the launching register and gives back at the capturing one.
+# there, on a path from s0 to R. The receiving side is W later. Times are those of
+# registers that see the clock at the block's common insertion delay, which the
+# virtual clock of each unit layout reproduces (syn/constraint.sdc).
 proc share {arrival slack number count start end} {
-  global period wire insertion
+  global period wire
   if {$arrival < $start} {
     set start 0.0
   }
@@ -316,9 +315,7 @@ proc share {arrival slack number count start end} {
     set scale [expr {1.0 + $spare / $logic}]
     set equal 0.0
   }
-  set shift [expr {$start == 0.0 && $end == $period ? $insertion : 0.0}]
-  return [expr {$start + ($arrival - $start) * $scale + $number * $equal + ($number - 1) * $wire
-                + $shift}]
+  return [expr {$start + ($arrival - $start) * $scale + $number * $equal + ($number - 1) * $wire}]
 }
 
 # PORT BUDGET

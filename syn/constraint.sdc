@@ -23,10 +23,31 @@ if { $::env(DESIGN_NAME) eq "tev_top" } {
   set_false_path -from [get_ports rst_n]
 }
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+# CLOCK LATENCY BUDGET
+# Every register of the block sees the clock at one common insertion delay, which the
+# clock tree of the block delivers by driving each unit's clock pin early by the
+# unit's own insertion delay. A unit laid out alone therefore times its ports against
+# a virtual clock whose source latency is its own insertion delay (UNIT_CLOCK_LATENCY
+# from syn/pnr.mk), so that its neighbours count as clocked together with its
+# registers. Until clock-tree synthesis the unit's clock is ideal and carries the same
+# latency as network latency, which the propagated tree replaces afterwards.
+set port_clock clk
+if { $::env(DESIGN_NAME) ne "tev_top" } {
+  if { ![info exists ::env(UNIT_CLOCK_LATENCY)] ||
+       ![string is double -strict $::env(UNIT_CLOCK_LATENCY)] } {
+    error "clock latency: UNIT_CLOCK_LATENCY is not a delay in ns for $::env(DESIGN_NAME)"
+  }
+  set unit_latency $::env(UNIT_CLOCK_LATENCY)
+  create_clock -name port_clk -period $clk_period
+  set_clock_latency -source $unit_latency [get_clocks port_clk]
+  set_clock_latency $unit_latency [get_clocks clk]
+  set port_clock port_clk
+}
+
+set_input_delay -max $input_max -clock $port_clock $data_inputs
+set_input_delay -min $input_min -clock $port_clock $data_inputs
+set_output_delay -max $output_max -clock $port_clock [all_outputs]
+set_output_delay -min $output_min -clock $port_clock [all_outputs]
 
 # UNIT BUDGET
 # A unit laid out alone takes the maximum delay of each port from syn/port_budget.txt,
@@ -54,9 +75,9 @@ if { $::env(DESIGN_NAME) ne "tev_top" } {
     }
     set ports [dict get $ports_of $port]
     if { $direction eq "input" } {
-      set_input_delay -max $delay -clock clk $ports
+      set_input_delay -max $delay -clock $port_clock $ports
     } else {
-      set_output_delay -max $delay -clock clk $ports
+      set_output_delay -max $delay -clock $port_clock $ports
     }
   }
   close $budget_file

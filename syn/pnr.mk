@@ -37,6 +37,28 @@ else
   export CORE_UTILIZATION = $(PNR_UTILIZATION)
 endif
 
+# CLOCK LATENCY
+# Insertion delay of each unit's own clock tree in ns, at the slow corner from the
+# clock pin to its registers and macros. The ports of a unit are timed against a
+# virtual clock with this latency (syn/constraint.sdc), and the clock tree of the block
+# must drive the unit's clock pin this much ahead of the block's common insertion
+# delay. syn/pnr_report.sh gives the insertion delay of every routed tree beside it.
+PNR_CLOCK_LATENCY_tev_mem_arb = 1.80
+PNR_CLOCK_LATENCY_tev_desc_store = 0.80
+PNR_CLOCK_LATENCY_tev_ctrl = 0.70
+PNR_CLOCK_LATENCY_tev_regs = 0.60
+PNR_CLOCK_LATENCY_tev_page_alloc = 0.60
+PNR_CLOCK_LATENCY_tev_trig_log = 0.50
+PNR_CLOCK_LATENCY_tev_builder = 0.50
+PNR_CLOCK_LATENCY_tev_link_rx = 0.50
+PNR_CLOCK_LATENCY_tev_pattern_lane = 0.40
+PNR_CLOCK_LATENCY_tev_rdo = 0.40
+PNR_CLOCK_LATENCY_tev_recovery = 0.30
+ifeq ($(PNR_CLOCK_LATENCY_$(DESIGN_NAME)),)
+  $(error pnr: no clock latency for $(DESIGN_NAME) in syn/pnr.mk)
+endif
+export UNIT_CLOCK_LATENCY = $(PNR_CLOCK_LATENCY_$(DESIGN_NAME))
+
 # MACRO PLACEMENT
 # Ports go on the edges of the channel, away from the macros (macro 2 spans x 458 to
 # 1242 um, the top row y 313 to 377 um), since no vertical layer crosses a macro.
