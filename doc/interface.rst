@@ -1517,6 +1517,16 @@ running through a run clear and is reset by ``rst_n`` only.
 Writing
 ~~~~~~~
 
+The log takes each entry in the cycle after the one in which it is made, so the entry
+of a message presented in cycle *n* arrives at the log in cycle *n+2*. The log also
+takes ``STATUS.HALTED`` and the counter clear (``CMD.COUNTER_CLEAR`` and the one at the
+end of a run clear) one cycle late, so that every entry meets them as in the cycle in
+which it was made. Below, "the cycle of an entry" at the log is the cycle in which it
+arrives, and "the cycle of the clear" is the cycle after the one in which the clear is
+given. Window accesses are not delayed. A change that an arriving entry or a clear
+makes to ``LOG_STATUS``, ``LOG_DROPS``, the first-violation registers or
+``IRQ_STATUS.LOG_OVERFLOW`` is seen from the cycle after its cycle at the log.
+
 Entries are written in the order they arrive, each at row ``WRITE_PTR``, which then
 advances modulo 256. ``WRAP_COUNT`` counts its wraps from 255 to 0, modulo 2^16, so
 ``256 * WRAP_COUNT + WRITE_PTR`` is the number of entries written since reset. Both
@@ -1537,10 +1547,10 @@ second one drops one entry until the traffic pauses. Because the register file
 forwards at most one access every two cycles, a queued entry is written within four
 cycles.
 
-The log is frozen while the run is halted, from the cycle after the one in which
-``STATUS.HALTED`` rises (the second cycle after the halting entry) to the last cycle
-of the halt. The entry whose violation halts the run, and an entry made in the cycle
-after it, are still written. An entry that arrives while the log is frozen is not written, and queued
+The log is frozen while the run is halted, from the second cycle after the one in
+which ``STATUS.HALTED`` rises (the second cycle after the halting entry arrives) to the
+cycle after the last cycle of the halt. The entry whose violation halts the run, and an
+entry made in the cycle after it, are still written. An entry that arrives while the log is frozen is not written, and queued
 entries are still written. ``LOG_STATUS.FROZEN`` shows the freeze.
 
 ``LOG_DROPS`` counts every entry that is not written, frozen out or dropped. An entry
