@@ -8,10 +8,10 @@ usage: dv/run.sh [-k REGEX] [-j JOBS] [-n] [-b]
   -j JOBS   parallel builds and runs (default: nproc)
   -n        list the tests in the order they would start, and stop
   -b        build the testbenches of the tests, and stop
-Each line of dv/<area>/tests.list is "<name> <filelist> <top> [+plusargs]".
+Each line of dv/<area>/tests.list is "<name> <filelist> <top> [timeout=S] [+plusargs]".
 Every (filelist, top) is built once into $BUILD_DIR/sim/<top>/ (BUILD_DIR=build).
 A test passes if it prints "PASS <name>" and exits 0 within TEST_TIMEOUT
-seconds (default 600). Tests get +TEST_NAME=<name> and a fixed random initial
+seconds (default 600), or within its own timeout=S if that is longer. Tests get +TEST_NAME=<name> and a fixed random initial
 state. A failing test named in dv/known_issues.list ("<name> <reason>") is
 reported as XFAIL; a listed test that passes is XPASS and fails the run.
 The testbenches compile their C++ without optimization, except those named in
@@ -187,7 +187,13 @@ fi
 # The result file holds PASS or FAIL and a short reason.
 run_one() {
   local name=$1 top=$3 log=$LOGS/$1.log rc=0 reason coverage=() start=${EPOCHREALTIME/[.,]/} took
+  local limit=$TEST_TIMEOUT
   shift 3
+  # A test's own limit in its list line replaces a shorter TEST_TIMEOUT.
+  if [[ ${1:-} =~ ^timeout=([0-9]+)$ ]]; then
+    ((BASH_REMATCH[1] > limit)) && limit=${BASH_REMATCH[1]}
+    shift
+  fi
   if [[ -n ${COVERAGE_DIR:-} ]]; then
     coverage=(+verilator+coverage+file+"$COVERAGE_DIR/$name.dat")
   fi
@@ -195,12 +201,12 @@ run_one() {
     echo "FAIL $(cat "$SIM/$top.failed" 2>/dev/null || echo 'build missing')" >"$RESULTS/$name"
     return
   fi
-  timeout -k 10 "$TEST_TIMEOUT" "$SIM/$top/V$top" +TEST_NAME="$name" \
+  timeout -k 10 "$limit" "$SIM/$top/V$top" +TEST_NAME="$name" \
     +verilator+seed+1 +verilator+rand+reset+2 ${coverage[@]+"${coverage[@]}"} "$@" >"$log" 2>&1 </dev/null || rc=$?
   took=$((${EPOCHREALTIME/[.,]/} - start))
   printf '%d.%03d\n' $((took / 1000000)) $((took / 1000 % 1000)) >"$TIMES/$name"
   if ((rc == 124 || rc == 137)); then
-    reason="timeout after ${TEST_TIMEOUT}s"
+    reason="timeout after ${limit}s"
   elif ((rc == 0)) && grep -qx "PASS $name" "$log" && ! grep -q '^FAIL ' "$log"; then
     echo PASS >"$RESULTS/$name"
     return
