@@ -418,8 +418,9 @@ Unit layouts
 ------------
 
 With ten of eleven units signed off on their own port budgets, the budgets and the
-one failing layout were read against the sign-off rule of the requirements. Two
-faults were found.
+one failing layout were read against the sign-off rule of the requirements, and two
+faults were found (R24, R25). The layouts after those fixes and the first run of the
+assembled check were read the same way, and two more were found (R26, R27).
 
 .. list-table::
    :header-rows: 1
@@ -464,3 +465,40 @@ faults were found.
        assertions of ``tev_mem_arb`` and ``tev_link_store``; ``top_r18_one_word_end``,
        ``top_r18_one_word_no_end`` and ``top_residue_worst`` with the overflow
        assertions on; ``make pnr-top``
+   * - R26
+     - Every input of a unit was timed as changing 0.5 ns after an ideal edge at the
+       unit's clock pin, while the registers of the memory arbiter see the clock
+       about 1.8 ns after it. Each input then needs about 1.3 ns of hold delay, and
+       the layout put four to seven 0.6 ns cells on the chains from ``wr_req`` and
+       the levels, which also feed the combinational ``wr_ready``. The handshake
+       missed setup by 0.05 ns at global routing in both attempts. In the assembled
+       block the launching register of a link sits behind the link's own tree, so
+       the hold that the unit constraints asked for was not the hold of the block.
+     - timing missed, area lost to hold cells
+     - The block has a clock latency budget. Every register sees the clock at one
+       common insertion delay, and the clock tree of the block drives each unit's
+       clock pin early by the unit's own insertion delay. A unit laid out alone
+       times its ports against a virtual clock at its own insertion delay, and the
+       port budget no longer adds an insertion shift to each crossing. The
+       assembled check times each unit's clock pin at the common target less the
+       unit's measured insertion delay, with a skew allowance between units.
+     - ``make pnr`` of every unit against the new constraints; ``make pnr-top``,
+       setup and hold at the slow and fast corners
+   * - R27
+     - An L0 was admitted from the free count of the page allocator through the
+       control unit and written into the descriptor store in the same cycle, and
+       that write blocked the store's close arbitration, so one combinational path
+       ran through four units to ``close_ready`` of the links. The assembled check
+       measured it 1.751 ns short at ``trig_wr_valid`` and 0.363 ns short at
+       ``close_ready``. The log entry ran from the message decode of the trigger
+       receiver into the write queue of the trigger log, 0.438 ns short.
+     - timing missed
+     - A path between units crosses at most one unit between the unit that
+       launches it and the unit that captures it, and ``make budget`` fails on
+       any other path except the listed handshakes. The descriptor store takes the
+       trigger write into a register and writes it a cycle later, so closes and
+       reads are arbitrated from its own flops. The trigger log takes each entry,
+       the halt state and the counter clear a cycle late, as the specification
+       states.
+     - ``make budget``; ``make pnr-top``; the descriptor store and log unit tests;
+       the top-level admission and log tests
