@@ -62,21 +62,53 @@ module tev_desc_store #(
     end
   end
 
+  // TRIGGER WRITE REGISTER
+  // The trigger write is taken into a register at the input in every cycle once the
+  // store is active, and goes to the macros from there in the next cycle. So no
+  // path runs from trig_wr_valid or trig_wr to close_ready or rd_ready (R27): the
+  // L0 admission of the control unit ends here. Only the valid bit is reset. The
+  // record is loaded through a clock gate and is read only while trig_q_valid is
+  // set, so it needs neither a hold multiplexer nor a reset; the gate enable is the
+  // valid input alone, and a record loaded while the store is not active is never
+  // used.
+  logic     trig_take;
+  logic     trig_q_valid;
+  trig_wr_t trig_q;
+
+  assign trig_take = active && trig_wr_valid;
+  assign trig_wr_ready = active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trig_q_valid <= 1'b0;
+    end else begin
+      trig_q_valid <= trig_take;
+    end
+  end
+
+  tev_gated_reg #(
+      .data_t(trig_wr_t)
+  ) u_trig_q (
+      .clk   (clk),
+      .enable(trig_wr_valid),
+      .d     (trig_wr),
+      .q     (trig_q)
+  );
+
   // PORT PRIORITY
-  // The trigger record write goes first and takes all three macros. A read also
-  // needs all three and goes next when no close is waiting, or once it has waited
-  // ReadWaitLimit cycles. Closes take what is left, one per macro. The cycle after
-  // a read is kept free of reads, so rdata holds for the cycle of the response.
-  logic                     trig_take;
+  // The registered trigger record write goes first and takes all three macros. A
+  // read also needs all three and goes next when no close is waiting, or once it
+  // has waited ReadWaitLimit cycles. Closes take what is left, one per macro. The
+  // cycle after a read is kept free of reads, so rdata holds for the cycle of the
+  // response. Every grant depends only on flops of the store and on the close and
+  // read handshakes.
   logic                     read_take;
   logic                     read_gap;
   logic [ReadWaitWidth-1:0] read_wait;
   logic                     read_aged;
 
   assign read_aged = read_wait == ReadWaitWidth'(ReadWaitLimit);
-  assign trig_take = active && trig_wr_valid;
-  assign trig_wr_ready = active;
-  assign read_take     = active && rd_valid && !trig_wr_valid && !read_gap &&
+  assign read_take     = active && rd_valid && !trig_q_valid && !read_gap &&
       (close_valid == '0 || read_aged);
   assign rd_ready = read_take;
 
@@ -122,7 +154,7 @@ module tev_desc_store #(
         .grant  (close_pick[macro])
     );
 
-    assign macro_close[macro] = active && !trig_wr_valid && !read_take && macro_req != '0;
+    assign macro_close[macro] = active && !trig_q_valid && !read_take && macro_req != '0;
 
     always_comb begin
       close_addr[macro]  = '0;
@@ -156,8 +188,8 @@ module tev_desc_store #(
   logic       [DescRowWidth-1:0] pin_wdata [NumMacros];
   logic       [DescRowWidth-1:0] macro_dout[NumMacros];
 
-  assign trig_rows = pack_trig_rec(trig_wr.rec);
-  assign trig_addr = addr_t'(TrigRowBase + 32'(trig_wr.slot));
+  assign trig_rows = pack_trig_rec(trig_q.rec);
+  assign trig_addr = addr_t'(TrigRowBase + 32'(trig_q.slot));
   assign read_addr = (rd_req.group == '0) ? addr_t'(TrigRowBase + 32'(rd_req.slot)) :
       addr_t'((32'(rd_req.slot) << SlotRowsWidth) + 32'(rd_req.group) - 1);
 
@@ -165,14 +197,14 @@ module tev_desc_store #(
     if (!rst_n) begin
       pin_en <= '0;
     end else begin
-      pin_en <= (trig_take || read_take) ? '1 : macro_close;
+      pin_en <= (trig_q_valid || read_take) ? '1 : macro_close;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned macro = 0; macro < NumMacros; macro++) begin
       pin_we[macro] <= !read_take;
-      if (trig_take) begin
+      if (trig_q_valid) begin
         pin_addr[macro]  <= trig_addr;
         pin_wdata[macro] <= trig_rows[macro];
       end else if (read_take) begin
@@ -287,8 +319,8 @@ module tev_desc_store #(
     assert property (held_wait |-> close_valid[link] && link_close == held_close)
     else $error("tev_desc_store: close of link %0d dropped or changed", link);
 
-    assert property (close_ready[link] |-> !trig_wr_valid && !read_take)
-    else $error("tev_desc_store: close of link %0d beat a trigger write or read", link);
+    assert property (close_ready[link] |-> !trig_q_valid && !read_take)
+    else $error("tev_desc_store: close of link %0d beat a registered trigger write or read", link);
   end
 `endif
 
@@ -303,6 +335,12 @@ module tev_desc_store #(
 
     assert property ($onehot0(close_ready & macro_links))
     else $error("tev_desc_store: two closes at macro %0d", macro);
+
+    // A close waiting at a macro is taken unless a registered trigger write or a
+    // read has the macros, whatever the trigger write of the cycle.
+    assert property (active && !trig_q_valid && !read_take && (close_valid & macro_links) != '0
+                     |-> (close_ready & macro_links) != '0)
+    else $error("tev_desc_store: close at macro %0d held back", macro);
   end
 
   assert property (trig_wr_valid && !trig_wr_ready |=> trig_wr_valid && $stable(trig_wr))
@@ -317,11 +355,40 @@ module tev_desc_store #(
   assert property (trig_wr_valid && active |-> trig_wr_ready)
   else $error("tev_desc_store: trigger write not taken at once");
 
-  assert property (rd_valid && read_aged && !trig_wr_valid && !read_gap |-> rd_ready)
-  else $error("tev_desc_store: aged read not served");
+  // The write taken in one cycle is the registered write of the next, and every
+  // registered write reaches all three macros at the end of its cycle.
+  assert property (trig_wr_valid && trig_wr_ready |=> trig_q_valid && trig_q == $past(trig_wr))
+  else $error("tev_desc_store: trigger write not registered");
 
-  assert property (rd_ready |-> !trig_wr_valid && (close_valid == '0 || read_aged))
+  assert property (trig_q_valid |-> $past(trig_wr_valid && trig_wr_ready))
+  else $error("tev_desc_store: registered trigger write without a write");
+
+  assert property (trig_q_valid |=> pin_en == '1 && pin_we == '1)
+  else $error("tev_desc_store: registered trigger write did not reach the macros");
+
+  // A registered write blocks every close and read of its cycle, and the grants
+  // depend on nothing else of the trigger port: neither trig_wr_valid nor trig_wr
+  // appears in close_ready or rd_ready (see also the close check per macro).
+  assert property (trig_q_valid |-> !rd_ready && close_ready == '0)
+  else $error("tev_desc_store: close or read beside a registered trigger write");
+
+  // a read that has waited ReadWaitLimit cycles goes ahead of the closes
+  assert property (active && rd_valid && !trig_q_valid && !read_gap &&
+                   (close_valid == '0 || read_aged) |-> rd_ready)
+  else $error("tev_desc_store: read held back");
+
+  assert property (rd_ready |-> !trig_q_valid && (close_valid == '0 || read_aged))
   else $error("tev_desc_store: read beat a write it must wait for");
+
+  // A read of a trigger record in the cycle the record of its slot is written
+  // reaches the macros a cycle before the registered write and returns the record
+  // before it. The control unit writes a record only at the L0 of a free slot, and
+  // the builder reads it only while the slot is stored or read out, so this never
+  // happens. A read of the cycle after the write is refused (above), and every
+  // later read sees the new record.
+  assert property (rd_valid && rd_ready && rd_req.group == '0 |->
+                   !(trig_wr_valid && trig_wr.slot == rd_req.slot))
+  else $error("tev_desc_store: record of slot %0d read as it is written", rd_req.slot);
 
   assert property (rd_ready |=> !rd_ready)
   else $error("tev_desc_store: reads in consecutive cycles");
