@@ -821,19 +821,44 @@ is ``ceil(NumLinks / 3)`` rounded up to a power of two (4 for twelve links), and
 keeps the slot and the link of a row plain address fields for any number of links, at
 the cost of unused rows (none at twelve links, eight a macro at nine). Elaboration
 stops with an error if the rows do not fit the 64-row macros. Up to three
-closes are written a cycle. The priority at each macro is the trigger-record write,
-then a read that has waited four cycles, then link closes, then a new read. Reads are
-refused in the cycle after a read, so the response is taken straight from the held
-DOUT of the macros without 192 capture flops. In the same way the slot and link of a
-done report are read back from the close address held in the pin flops, and only
-the claim return is kept, once per macro.
+closes are written a cycle. The priority at each macro is the registered
+trigger-record write, then a read that has waited four cycles, then link closes, then
+a new read. Reads are refused in the cycle after a read, so the response is taken
+straight from the held DOUT of the macros without 192 capture flops. In the same way
+the slot and link of a done report are read back from the close address held in the
+pin flops, and only the claim return is kept, once per macro.
+
+The trigger-record write is registered at the input of the store. The control unit
+drives ``trig_wr_valid`` from its L0 admission, which depends on the free count of the
+page allocator, and the write took priority in its own cycle, so one combinational
+path ran from the allocator through the control unit and the store to ``close_ready``
+of the links and ``rd_ready`` of the builder. The assembled timing of the routed units
+missed setup on it by 1.751 ns at ``trig_wr_valid`` and by 0.363 ns at ``close_ready``
+(R27), and a path between units now crosses at most one unit between the one that
+launches it and the one that captures it. The store takes the slot and record
+(``trig_wr_t``, 175 bits) into a register behind a clock gate, which needs no hold
+multiplexer and no reset, sets a valid flop that is reset beside it, and writes all
+three macros from the register in the next cycle. ``trig_wr_ready`` is still the
+active flop, so an L0 record never waits. A pending registered write refuses every
+close and read of its cycle, and nothing else of the trigger port reaches the grants,
+which depend only on flops of the store and on the close and read handshakes. A
+trigger write taken in cycle ``t`` reaches the macros at the end of ``t + 2``; a read
+of ``t + 1`` is refused and one of ``t + 2`` or later sees the new record. A read of
+the record in cycle ``t`` itself would return the one before, which an assertion
+excludes: the control unit writes the record of a free slot, and the builder reads it
+only while the slot is stored or read out. A reset drops a registered write with the
+rest of the store's state, so a record taken in either of the two cycles before the
+reset is not written. The register costs 176 flops and one clock gate and nothing
+else: ``make synth`` of the store gives 406 flops and 32,059 um2 of cells, against 230
+flops and 23,524 um2 before.
 
 The store stays in macros although a close record is now 18 bits. Its 3,104 bits
 (96 records and 8 trigger records of 172 bits) would take about 163,000 um2 of flops
 and some 49,000 um2 of read multiplexers, against 151,500 um2 for the three macros
-and 23,500 um2 of cells. Three records of a slot would fit one row of a single
-macro, but that macro would take one close a cycle instead of three, and dropping
-50,500 um2 of macro area with the cells unchanged makes the area ratio worse.
+and 23,500 um2 of cells (32,100 um2 with the trigger write register). Three records
+of a slot would fit one row of a single macro, but that macro would take one close a
+cycle instead of three, and dropping 50,500 um2 of macro area with the cells
+unchanged makes the area ratio worse.
 
 The flops of the memory units in ``make synth`` with each unit as ``TOP`` are listed
 below. The write-data pins and the read captures are the only storage over a few
@@ -855,9 +880,9 @@ heads that feed the banks sit in the link receivers.
      - 269
      - free-list rings 104, next-table port 45, prefetch queue 43, free-list pins 30
    * - ``tev_desc_store``
-     - 230
-     - macro pins 199 (write data, 172 bits of 3 x 64 ever set), close arbiters 12,
-       done reports 18
+     - 406
+     - macro pins 199 (write data, 172 bits of 3 x 64 ever set), trigger write register
+       176, close arbiters 12, done reports 18
 
 Builder and readout
 -------------------
