@@ -63,14 +63,9 @@ module tev_desc_store #(
   end
 
   // TRIGGER WRITE REGISTER
-  // The trigger write is taken into a register at the input in every cycle once the
-  // store is active, and goes to the macros from there in the next cycle. So no
-  // path runs from trig_wr_valid or trig_wr to close_ready or rd_ready (R27): the
-  // L0 admission of the control unit ends here. Only the valid bit is reset. The
-  // record is loaded through a clock gate and is read only while trig_q_valid is
-  // set, so it needs neither a hold multiplexer nor a reset; the gate enable is the
-  // valid input alone, and a record loaded while the store is not active is never
-  // used.
+  // The L0 admission of the control unit ends here, so that no path runs from the
+  // trigger write to close_ready or rd_ready. The gate enable is the late valid
+  // input alone, and a record loaded while the store is inactive is never used.
   logic     trig_take;
   logic     trig_q_valid;
   trig_wr_t trig_q;
