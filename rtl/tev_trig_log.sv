@@ -10,7 +10,7 @@ module tev_trig_log #(
     input  logic      log_valid,
     input  trig_log_t log,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  trig_msg_t log_msg,        // orbit, classes and cluster of the first violation
+    input  trig_msg_t log_msg,        // orbit, classes and cluster, from the message register
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      halted,
     input  logic      clear,          // counter clear, also at the end of a run clear
@@ -103,13 +103,27 @@ module tev_trig_log #(
 
   assign row_read = take && req_sel == SelRowLow;
 
-  // FREEZE
-  // The entry that halts the run arrives in the cycle in which halted rises, so
-  // the freeze starts one cycle later.
-  logic halted_before;
-  logic frozen;
+  // INPUT STAGE
+  // The entry, halted and the clear are registered at the port, so no logic of
+  // the log hangs on the combinational code and valid of the trigger receiver. An
+  // entry made in cycle m arrives here in m+1 and meets halted and clear of cycle m.
+  // Window accesses are not delayed. The orbit, classes and cluster of log_msg are
+  // not registered here: they go straight to the first-violation registers (FIRST
+  // VIOLATION). The entry loads in every cycle and is read only with entry_valid.
+  logic      entry_valid;
+  trig_log_t entry;
+  logic      halted_q;
+  logic      clear_q;
 
-  assign frozen = halted && halted_before;
+  always_ff @(posedge clk) begin
+    entry <= log;
+  end
+
+  // FREEZE
+  // The entry that halts the run is made in the cycle before halted rises (h) and
+  // arrives in h, so the freeze runs from h+2, when halted_q has been high for a
+  // cycle, to the cycle after the last cycle of the halt. frozen is a flop.
+  logic                       frozen;
 
   // WRITE QUEUE
   // A row read always gets the RAM. Entries that cannot be written wait here, and a
@@ -125,19 +139,19 @@ module tev_trig_log #(
   logic                       drop_frozen;
   logic                       queue_tail;
 
-  assign accept = log_valid && !frozen;
+  assign accept = entry_valid && !frozen;
   assign write_queued = !row_read && queue_count != '0;
   assign write_direct = !row_read && queue_count == '0 && accept;
   assign push         = accept && !write_direct &&
       (queue_count != QueueCountWidth'(QueueDepth) || write_queued);
   assign drop_full = accept && !write_direct && !push;
-  assign drop_frozen = log_valid && frozen;
+  assign drop_frozen = entry_valid && frozen;
   assign queue_tail = queue_head ^ queue_count[0];
   assign overflow = drop_full;
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[queue_tail] <= row_t'(log);
+      queue[queue_tail] <= row_t'(entry);
     end
   end
 
@@ -149,7 +163,7 @@ module tev_trig_log #(
   logic      [WrapWidth-1:0] wrap_count;
 
   assign ram_write = write_queued || write_direct;
-  assign ram_wdata = write_queued ? queue[queue_head] : row_t'(log);
+  assign ram_wdata = write_queued ? queue[queue_head] : row_t'(entry);
 
   tev_ram_sp #(
       .Words(Rows),
@@ -165,31 +179,51 @@ module tev_trig_log #(
   );
 
   // FIRST VIOLATION
-  logic                            fv_valid;
-  logic                            fv_capture;
-  logic        [              3:0] fv_code;
-  logic        [              2:0] fv_kind;
-  cluster_t                        fv_cluster;
-  evt_cnt_t                        fv_evt;
-  bc_cnt_t                         fv_bc;
-  orbit_cnt_t                      fv_orbit;
-  class_mask_t                     fv_classes;
-  logic        [LogStampWidth-1:0] fv_stamp;
+  // The entry of cycle m is confirmed as first violation in m+1 from the registered
+  // entry (fv_confirm: the valid bit, and code, kind, counters and stamp from the
+  // entry). Its orbit, classes and cluster are captured speculatively in m from
+  // log_msg, which comes from the message register. The capture is enabled in
+  // every cycle after which no violation is kept (fv_valid_next low): then an entry
+  // made in m can be confirmed in m+1, and the capture of m+1 is off exactly when
+  // m+1 confirms or keeps a violation. A clear in m empties the record, so the
+  // capture of m is on even if a violation was kept in m. Both enables come from
+  // flops alone.
+  typedef struct packed {
+    orbit_cnt_t  orbit;
+    class_mask_t classes;
+    cluster_t    cluster;
+  } fv_msg_t;
 
-  assign fv_capture = log_valid && log.code != VIOL_NONE && !fv_valid && !clear;
+  logic      fv_valid;
+  logic      fv_valid_next;
+  logic      fv_confirm;
+  logic      fv_msg_capture;
+  trig_log_t fv_entry;
+  fv_msg_t   fv_msg_in;
+  fv_msg_t   fv_msg;
 
-  always_ff @(posedge clk) begin
-    if (fv_capture) begin
-      fv_code    <= log.code;
-      fv_kind    <= log.kind;
-      fv_evt     <= log.evt;
-      fv_bc      <= log.bc;
-      fv_stamp   <= log.stamp;
-      fv_orbit   <= log_msg.orbit;
-      fv_classes <= log_msg.classes;
-      fv_cluster <= log_msg.cluster;
-    end
-  end
+  assign fv_msg_in = '{orbit: log_msg.orbit, classes: log_msg.classes, cluster: log_msg.cluster};
+  assign fv_confirm = entry_valid && entry.code != VIOL_NONE && !fv_valid && !clear_q;
+  assign fv_valid_next = !clear_q && (fv_valid || fv_confirm);
+  assign fv_msg_capture = !fv_valid_next;
+
+  tev_gated_reg #(
+      .data_t(trig_log_t)
+  ) u_fv_entry (
+      .clk   (clk),
+      .enable(fv_confirm),
+      .d     (entry),
+      .q     (fv_entry)
+  );
+
+  tev_gated_reg #(
+      .data_t(fv_msg_t)
+  ) u_fv_msg (
+      .clk   (clk),
+      .enable(fv_msg_capture),
+      .d     (fv_msg_in),
+      .q     (fv_msg)
+  );
 
   // STATE
   logic [DropWidth-1:0] drops;
@@ -200,7 +234,10 @@ module tev_trig_log #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      halted_before <= 1'b0;
+      entry_valid   <= 1'b0;
+      halted_q      <= 1'b0;
+      frozen        <= 1'b0;
+      clear_q       <= 1'b0;
       queue_head    <= 1'b0;
       queue_count   <= '0;
       write_ptr     <= '0;
@@ -212,7 +249,10 @@ module tev_trig_log #(
       rsp_valid     <= 1'b0;
       rsp_sel       <= SelNone;
     end else begin
-      halted_before <= halted;
+      entry_valid <= log_valid;
+      halted_q    <= halted;
+      frozen      <= halted && halted_q;
+      clear_q     <= clear;
 
       // queue
       if (write_queued) begin
@@ -233,10 +273,9 @@ module tev_trig_log #(
       end
 
       // drops, overflow and first violation; a clear wins
-      if (clear) begin
+      if (clear_q) begin
         drops         <= '0;
         overflow_seen <= 1'b0;
-        fv_valid      <= 1'b0;
       end else begin
         if (drop_full || drop_frozen) begin
           drops <= drops + 1'b1;
@@ -244,10 +283,8 @@ module tev_trig_log #(
         if (drop_full) begin
           overflow_seen <= 1'b1;
         end
-        if (fv_capture) begin
-          fv_valid <= 1'b1;
-        end
       end
+      fv_valid  <= fv_valid_next;
 
       // window response
       rsp_valid <= take;
@@ -266,15 +303,15 @@ module tev_trig_log #(
   always_comb begin
     fv_word = '0;
     case (rsp_sel)
-      SelFvInfo:   fv_word = {1'b1, 19'h0, fv_cluster, 1'b0, fv_kind, fv_code};
-      SelFvEvt:    fv_word = 32'(fv_evt);
-      SelFvBc:     fv_word = 32'(fv_bc);
-      SelFvOrbit:  fv_word = fv_orbit;
-      SelFvClass0: fv_word = fv_classes[31:0];
-      SelFvClass1: fv_word = fv_classes[63:32];
-      SelFvClass2: fv_word = fv_classes[95:64];
-      SelFvClass3: fv_word = 32'(fv_classes[99:96]);
-      SelFvStamp:  fv_word = 32'(fv_stamp);
+      SelFvInfo:   fv_word = {1'b1, 19'h0, fv_msg.cluster, 1'b0, fv_entry.kind, fv_entry.code};
+      SelFvEvt:    fv_word = 32'(fv_entry.evt);
+      SelFvBc:     fv_word = 32'(fv_entry.bc);
+      SelFvOrbit:  fv_word = fv_msg.orbit;
+      SelFvClass0: fv_word = fv_msg.classes[31:0];
+      SelFvClass1: fv_word = fv_msg.classes[63:32];
+      SelFvClass2: fv_word = fv_msg.classes[95:64];
+      SelFvClass3: fv_word = 32'(fv_msg.classes[99:96]);
+      SelFvStamp:  fv_word = 32'(fv_entry.stamp);
       default:     fv_word = '0;
     endcase
   end
@@ -310,7 +347,7 @@ module tev_trig_log #(
   assert property (queue_count != '0 && !row_read |-> ram_write && write_queued)
   else $error("tev_trig_log: queued entry not written in a free cycle");
 
-  assert property (log_valid |-> (ram_write && write_direct) || push || drop_full || drop_frozen)
+  assert property (entry_valid |-> (ram_write && write_direct) || push || drop_full || drop_frozen)
   else $error("tev_trig_log: entry neither written, queued nor dropped");
 
   assert property (win_rsp_valid == $past(take))
@@ -321,5 +358,38 @@ module tev_trig_log #(
 
   assert property (log_valid |-> !$isunknown(log))
   else $error("tev_trig_log: unknown log entry");
+
+  // input stage: every entry meets halted and the clear of the cycle it was made in
+  assert property ($past(rst_n) |-> entry_valid == $past(log_valid))
+  else $error("tev_trig_log: entry valid not delayed by one cycle");
+
+  assert property ($past(rst_n) |-> clear_q == $past(clear) && halted_q == $past(halted))
+  else $error("tev_trig_log: clear or halted not delayed by one cycle");
+
+  assert property (entry_valid |-> entry == $past(log))
+  else $error("tev_trig_log: arriving entry is not the entry of the last cycle");
+
+  assert property ($past(rst_n) |-> frozen == $past(halted && halted_q))
+  else $error("tev_trig_log: freeze not from halted of the two cycles before");
+
+  // speculative capture: the record confirmed holds the message of its own entry,
+  // which was made in the cycle before
+  assert property (fv_confirm |-> fv_msg == $past(fv_msg_in))
+  else $error("tev_trig_log: first violation without the message of its entry");
+
+  // and an arriving entry that may be confirmed always had the capture open
+  assert property (entry_valid && !fv_valid && $past(rst_n) |-> $past(fv_msg_capture))
+  else $error("tev_trig_log: capture closed before an entry that may be confirmed");
+
+  // a kept violation is never overwritten until a clear
+  assert property (fv_valid && $past(fv_valid) |-> $stable(fv_entry) && $stable(fv_msg))
+  else $error("tev_trig_log: kept first violation changed");
+
+  assert property (fv_valid && !$past(fv_valid) |-> $past(fv_confirm))
+  else $error("tev_trig_log: first violation kept without a confirm");
+
+  // an entry in the cycle of the clear is never kept
+  assert property (clear_q |=> !fv_valid)
+  else $error("tev_trig_log: violation kept through a clear");
 
 endmodule

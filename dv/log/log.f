@@ -1,4 +1,5 @@
 rtl/tev_pkg.sv
+rtl/common/tev_gated_reg.sv
 rtl/common/tev_ram_sp.sv
 rtl/tev_trig_log.sv
 dv/common/tev_tb_clock.sv

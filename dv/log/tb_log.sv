@@ -57,20 +57,30 @@ module tb_log;
   // MODEL
   // Written from the write and drop rules of the specification: a row read always
   // gets the RAM, one entry is written in every other cycle, the oldest queued one
-  // first, and an entry is dropped only when a read meets a full queue.
+  // first, and an entry is dropped only when a read meets a full queue. The log takes
+  // each entry in the cycle after the one in which it is made, with halted and the
+  // clear of the cycle in which it was made, so the model holds the entry of the last
+  // cycle (arriving_*) and the freeze of the last cycle. Window accesses are not
+  // delayed. The model's state after a cycle is what a read answered in the next
+  // cycle sees, and LOG_STATUS.FROZEN is the freeze of the answer cycle.
   typedef struct {
     logic [63:0] row;
     int unsigned arrived;
   } queued_t;
 
-  logic        [63:0] ring                                         [Rows];
-  bit                 ring_written                                 [Rows];
-  queued_t            queue                                        [   $];
+  logic        [63:0] ring                                                 [Rows];
+  bit                 ring_written                                         [Rows];
+  queued_t            queue                                                [   $];
   int unsigned        write_ptr;
   int unsigned        wrap_count;
   int unsigned        drops;
   bit                 overflow_seen;
-  bit                 halted_before;
+  bit                 halted_before;  // halted two cycles ago
+  bit                 halted_last;  // halted of the last cycle
+  bit                 arriving_valid;  // the entry made in the last cycle
+  trig_log_t          arriving_entry;
+  trig_msg_t          arriving_msg;
+  bit                 arriving_clear;  // the clear given in the last cycle
   logic        [31:0] latched_high;
   bit                 latched_known;
   bit                 fv_valid;
@@ -95,8 +105,11 @@ module tb_log;
   bit                 access_row_known;
 
   function automatic void model_reset();
-    lost_in_reset += queue.size();
+    lost_in_reset += queue.size() + int'(arriving_valid);
     queue.delete();
+    arriving_valid = 1'b0;
+    arriving_clear = 1'b0;
+    halted_last = 1'b0;
     write_ptr = 0;
     wrap_count = 0;
     drops = 0;
@@ -154,7 +167,9 @@ module tb_log;
       bit drop_full;
       bit accept;
       cycle++;
-      frozen = halted && halted_before;
+      // the freeze of this cycle: halted in the two cycles before, that is the second
+      // cycle after halted rises to the cycle after its last cycle
+      frozen = halted_last && halted_before;
 
       // answer of the access taken in the last cycle
       if (access_pending) begin
@@ -212,17 +227,16 @@ module tb_log;
         end
       end
 
-      // entry of this cycle
+      // entry arriving in this cycle, made in the last one
       written = 1'b0;
       drop_full = 1'b0;
-      accept = log_valid && !frozen;
-      if (log_valid) entries_in++;
+      accept = arriving_valid && !frozen;
       if (!row_read && queue.size() != 0) begin
         queued_t head;
         head = queue.pop_front();
         ring_write(head.row);
       end else if (!row_read && accept) begin
-        ring_write(64'(log_entry));
+        ring_write(64'(arriving_entry));
         written = 1'b1;
       end
       if (accept && !written) begin
@@ -230,7 +244,7 @@ module tb_log;
           drop_full = 1'b1;
         end else begin
           queued_t fresh;
-          fresh.row = 64'(log_entry);
+          fresh.row = 64'(arriving_entry);
           fresh.arrived = cycle;
           queue.push_back(fresh);
         end
@@ -246,22 +260,31 @@ module tb_log;
         fail($sformatf("overflow %0b, model drop %0b", overflow, drop_full));
       end
       if (drop_full) drops_full_total++;
-      if (log_valid && frozen) drops_frozen_total++;
+      if (arriving_valid && frozen) drops_frozen_total++;
 
-      if (clear) begin
+      // the cycle of the clear is the cycle after the one in which it was given
+      if (arriving_clear) begin
         drops = 0;
         overflow_seen = 1'b0;
         fv_valid = 1'b0;
       end else begin
-        if (drop_full || (log_valid && frozen)) drops++;
+        if (drop_full || (arriving_valid && frozen)) drops++;
         if (drop_full) overflow_seen = 1'b1;
-        if (log_valid && log_entry.code != 0 && !fv_valid) begin
+        if (arriving_valid && arriving_entry.code != 0 && !fv_valid) begin
           fv_valid = 1'b1;
-          fv_entry = log_entry;
-          fv_msg   = log_msg;
+          fv_entry = arriving_entry;
+          fv_msg   = arriving_msg;
         end
       end
-      halted_before = halted;
+
+      // made in this cycle, taken by the log in the next
+      if (log_valid) entries_in++;
+      arriving_valid = log_valid;
+      arriving_entry = log_entry;
+      arriving_msg   = log_msg;
+      arriving_clear = clear;
+      halted_before  = halted_last;
+      halted_last    = halted;
     end
   end
 
