@@ -444,7 +444,8 @@ module tb_log;
     check_final_status();
   endtask
 
-  // The halting entry arrives in the cycle in which halted rises.
+  // The halting entry is made in the cycle before halted rises, as the trigger
+  // receiver raises STATUS.HALTED in the cycle after the entry.
   task automatic test_freeze();
     rate_percent = 60;
     code_percent = 0;
@@ -454,8 +455,8 @@ module tb_log;
       stimulus_on = 1'b0;
       log_valid <= 1'b1;
       log_entry <= random_entry(1'b1);
-      halted    <= 1'b1;
       @(posedge clk);
+      halted <= 1'b1;
       stimulus_on = 1'b1;
       fork
         repeat (pick(20, 400)) @(posedge clk);
@@ -530,6 +531,436 @@ module tb_log;
     check_final_status();
   endtask
 
+  // DIRECTED CASES
+  // A case drives the ports cycle by cycle from a script, counted from its cycle 0,
+  // and checks its outcome against values written down here from the specification,
+  // besides the model, which checks every answer. "Made in k" is the cycle in which
+  // the entry is at the port of the log; it arrives at the log in k+1, and a clear
+  // given in k acts in k+1 (the cycle of the clear).
+  localparam int unsigned StatusFrozenBit = 25;
+  localparam int unsigned StatusOverflowBit = 24;
+
+  typedef struct {
+    bit          valid;
+    trig_log_t   entry;
+    trig_msg_t   msg;
+    bit          clear;
+    bit          halted;
+    bit          read;
+    logic [11:0] addr;
+  } step_t;
+
+  step_t        script         [];
+  logic  [31:0] script_answer  [];  // answer of the read taken in that cycle
+  bit           script_overflow[];
+
+  // Every cycle carries a fresh message, also without an entry, so a first-violation
+  // record that takes the message of a cycle other than its entry's is caught.
+  function automatic void script_new(int unsigned cycles);
+    script = new[cycles];
+    script_answer = new[cycles];
+    script_overflow = new[cycles];
+    foreach (script[k]) begin
+      script[k].valid  = 1'b0;
+      script[k].entry  = random_entry(1'b0);
+      script[k].msg    = random_msg(script[k].entry);
+      script[k].clear  = 1'b0;
+      script[k].halted = 1'b0;
+      script[k].read   = 1'b0;
+      script[k].addr   = '0;
+      script_answer[k] = 'x;
+    end
+  endfunction
+
+  function automatic void script_entry(int unsigned k, logic [3:0] code);
+    script[k].valid       = 1'b1;
+    script[k].entry.code  = code;
+    script[k].entry.stamp = LogStampWidth'($urandom);
+  endfunction
+
+  function automatic void script_read(int unsigned k, logic [11:0] addr);
+    script[k].read = 1'b1;
+    script[k].addr = addr;
+  endfunction
+
+  // Starts right after a rising edge and ends right after one. The ports of cycle k
+  // are driven after the edge that starts it, and overflow and the answer are
+  // sampled at the falling edge inside cycle k, and k+1 for the answer.
+  task automatic script_run();
+    stimulus_on = 1'b0;
+    for (int unsigned k = 0; k <= script.size(); k++) begin
+      if (k < script.size()) begin
+        log_valid     <= script[k].valid;
+        log_entry     <= script[k].entry;
+        log_msg       <= script[k].msg;
+        clear         <= script[k].clear;
+        halted        <= script[k].halted;
+        win_valid     <= script[k].read;
+        win_req.write <= 1'b0;
+        win_req.addr  <= script[k].read ? script[k].addr : '0;
+        win_req.wdata <= '0;
+      end else begin
+        log_valid <= 1'b0;
+        clear     <= 1'b0;
+        halted    <= 1'b0;
+        win_valid <= 1'b0;
+        win_req   <= '0;
+      end
+      @(negedge clk);
+      if (k < script.size()) script_overflow[k] = overflow;
+      if (k > 0 && script[k-1].read) begin
+        if (!win_rsp_valid) error($sformatf("no answer in cycle %0d of the case", k));
+        script_answer[k-1] = win_rsp.rdata;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic read_word(logic [11:0] addr, output logic [31:0] data);
+    win_valid     <= 1'b1;
+    win_req.write <= 1'b0;
+    win_req.addr  <= addr;
+    win_req.wdata <= '0;
+    @(posedge clk);
+    win_valid <= 1'b0;
+    win_req   <= '0;
+    @(negedge clk);
+    data = win_rsp.rdata;
+    @(posedge clk);
+  endtask
+
+  // no entry, clear or halt for a few cycles, so the queue is empty
+  task automatic settle();
+    stimulus_on = 1'b0;
+    log_valid <= 1'b0;
+    clear     <= 1'b0;
+    halted    <= 1'b0;
+    win_valid <= 1'b0;
+    win_req   <= '0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic int unsigned status_written(logic [31:0] status);
+    return 256 * int'(status[23:8]) + int'(status[7:0]);
+  endfunction
+
+  task automatic check_row(int unsigned row, trig_log_t expected, string what);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_word(12'(2 * (row % Rows)), low);
+    read_word(12'(2 * (row % Rows) + 1), high);
+    check($sformatf("row %0d (%s)", row % Rows, what), {high, low}, 64'(expected));
+  endtask
+
+  // All first-violation registers against an entry and its message, or empty.
+  task automatic check_first_violation(bit valid, trig_log_t entry, trig_msg_t message,
+                                       string what);
+    logic [31:0] word;
+    logic [31:0] info;
+    info = valid ? {1'b1, 19'h0, message.cluster, 1'b0, entry.kind, entry.code} : '0;
+    read_word(AddrFvInfo, word);
+    check({what, ": FV_INFO"}, word, info);
+    read_word(AddrFvEvt, word);
+    check({what, ": FV_EVT"}, word, valid ? 32'(entry.evt) : '0);
+    read_word(AddrFvBc, word);
+    check({what, ": FV_BC"}, word, valid ? 32'(entry.bc) : '0);
+    read_word(AddrFvOrbit, word);
+    check({what, ": FV_ORBIT"}, word, valid ? message.orbit : '0);
+    for (int unsigned part = 0; part < 4; part++) begin
+      read_word(AddrFvClass + 12'(part), word);
+      check($sformatf("%s: FV_CLASS[%0d]", what, part), word,
+            valid ? 32'(message.classes >> (32 * part)) : '0);
+    end
+    read_word(AddrFvStamp, word);
+    check({what, ": FV_STAMP"}, word, valid ? 32'(entry.stamp) : '0);
+  endtask
+
+  // An entry made in every cycle from cycle 4 to 43 while LOG_ROW_LO is read in every
+  // other cycle from cycle 4 to 34, after a clear in cycle 0. The entries arrive from
+  // cycle 5, so the read of cycle 4 meets no entry, the reads of cycles 6 and 8 fill
+  // the queue, and each later read drops the entry arriving with it: 13 drops, in
+  // cycles 10, 12, ..., 34.
+  task automatic test_flood_rows();
+    logic [31:0] status;
+    logic [31:0] word;
+    int unsigned written_before;
+    int unsigned drop_count;
+    settle();
+    read_word(AddrStatus, status);
+    written_before = status_written(status);
+    script_new(50);
+    script[0].clear = 1'b1;
+    for (int unsigned k = 4; k <= 43; k++) script_entry(k, chance(10) ? 4'(pick(1, 13)) : 4'h0);
+    // the read of cycle k >= 6 finds the row of the entry made in 4 + (k - 6) / 2 written
+    for (int unsigned k = 4; k <= 34; k += 2) begin
+      script_read(k, 12'(2 * ((written_before + (k >= 6 ? (k - 6) / 2 : 0)) % Rows)));
+    end
+    script_run();
+    drop_count = 0;
+    foreach (script_overflow[k]) begin
+      bit expected;
+      expected = k >= 10 && k <= 34 && k % 2 == 0;
+      if (script_overflow[k] !== expected) begin
+        error(
+            $sformatf(
+            "overflow %0b in cycle %0d of the flood, expected %0b", script_overflow[k], k, expected
+            ));
+      end
+      drop_count += int'(script_overflow[k]);
+    end
+    settle();
+    read_word(AddrDrops, word);
+    check("LOG_DROPS after the flood", word, 13);
+    read_word(AddrStatus, status);
+    check("LOG_STATUS.OVERFLOW after the flood", status[StatusOverflowBit], 1);
+    check("entries written in the flood", status_written(status) - written_before, 40 - 13);
+    if (drop_count != 13) error($sformatf("%0d overflow pulses in the flood", drop_count));
+    check_final_status();
+  endtask
+
+  // A halting entry made in cycle 10 among entries made in every cycle from 4, with
+  // halted high from cycle 11 (h) to cycle L, as the trigger receiver raises it. The
+  // log is frozen from h+2 to L+1: the entries made in 10 and 11 are written, those
+  // made in 12 to L are frozen out, and the one made in L+1 is written. LOG_STATUS is
+  // read in every other cycle, on both parities, and a read answered in cycle a shows
+  // FROZEN for h+2 <= a <= L+1. A halt of one cycle freezes nothing.
+  task automatic test_freeze_edges();
+    int unsigned lengths[3] = '{1, 2, 7};
+    foreach (lengths[i]) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        logic [31:0] status;
+        logic [31:0] word;
+        int unsigned written_before;
+        int unsigned last;
+        int unsigned frozen_out;
+        trig_log_t halting;
+        trig_log_t after_halting;
+        trig_log_t after_halt;
+        settle();
+        read_word(AddrStatus, status);
+        written_before = status_written(status);
+        last = 11 + lengths[i] - 1;
+        script_new(last + 12);
+        script[0].clear = 1'b1;
+        for (int unsigned k = 4; k <= last + 6; k++) script_entry(k, 4'h0);
+        script_entry(10, 4'(pick(1, 13)));
+        for (int unsigned k = 11; k <= last; k++) script[k].halted = 1'b1;
+        for (int unsigned k = 6 + parity; k <= last + 5; k += 2) script_read(k, AddrStatus);
+        halting       = script[10].entry;
+        after_halting = script[11].entry;
+        after_halt    = script[last+1].entry;
+        script_run();
+        foreach (script[k]) begin
+          if (script[k].read) begin
+            bit expected;
+            expected = k + 1 >= 13 && k + 1 <= last + 1;
+            if (script_answer[k][StatusFrozenBit] !== expected) begin
+              error($sformatf(
+                    "halt of %0d: LOG_STATUS.FROZEN %0b in cycle %0d, expected %0b",
+                    lengths[i],
+                    script_answer[k][StatusFrozenBit],
+                    k + 1,
+                    expected
+                    ));
+            end
+          end
+        end
+        settle();
+        frozen_out = last >= 12 ? last - 11 : 0;
+        read_word(AddrDrops, word);
+        check($sformatf("halt of %0d: LOG_DROPS", lengths[i]), word, frozen_out);
+        read_word(AddrStatus, status);
+        check($sformatf("halt of %0d: entries written", lengths[i]), status_written(status
+              ) - written_before, last + 6 - 4 + 1 - frozen_out);
+        check($sformatf("halt of %0d: LOG_STATUS.FROZEN after", lengths[i]),
+              status[StatusFrozenBit], 0);
+        check_row(written_before + 6, halting, "halting entry");
+        check_row(written_before + 7, after_halting, "entry after the halting one");
+        check_row(written_before + 8, frozen_out != 0 ? after_halt : script[12].entry,
+                  "first entry after the freeze");
+      end
+    end
+    check_final_status();
+  endtask
+
+  // A clear given in the cycle before the one in which an entry is made (it acts in the
+  // cycle before the entry arrives), in the same cycle (the entry arrives in the cycle
+  // of the clear) and in the cycle after. The entry is a violation frozen out, then
+  // one dropped with the queue full.
+  task automatic test_clear_edges();
+    for (int offset = -1; offset <= 1; offset++) begin
+      // frozen out: halted from cycle 0, so the log is frozen from cycle 2
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        logic      [31:0] word;
+        logic      [31:0] status;
+        trig_log_t        entry;
+        trig_msg_t        message;
+        bit               kept;
+        settle();
+        script_new(34);
+        script[5].clear = 1'b1;
+        foreach (script[k]) script[k].halted = 1'b1;
+        script_entry(20, 4'(pick(1, 13)));
+        script[20+offset].clear = 1'b1;
+        for (int unsigned k = 16 + parity; k <= 27; k += 2) begin
+          script_read(k, (k / 2) % 2 == 0 ? AddrDrops : AddrFvInfo);
+        end
+        entry   = script[20].entry;
+        message = script[20].msg;
+        script_run();
+        settle();
+        kept = offset == -1;
+        read_word(AddrDrops, word);
+        check($sformatf("clear at %0d, frozen out: LOG_DROPS", offset), word, kept);
+        read_word(AddrStatus, status);
+        check($sformatf("clear at %0d, frozen out: OVERFLOW", offset), status[StatusOverflowBit],
+              0);
+        check_first_violation(kept, entry, message, $sformatf("clear at %0d, frozen out", offset));
+      end
+      // dropped with the queue full: entries made in cycles 4 to 9, LOG_ROW_LO read in
+      // cycles 4, 6, 8 and 10, so the entry made in 9 is dropped in cycle 10
+      begin
+        logic [31:0] word;
+        logic [31:0] status;
+        logic [31:0] first_status;
+        bit          counted;
+        settle();
+        read_word(AddrStatus, first_status);
+        script_new(20);
+        script[0].clear = 1'b1;
+        for (int unsigned k = 4; k <= 9; k++) script_entry(k, 4'h0);
+        for (int unsigned k = 4; k <= 10; k += 2) script_read(k, 12'(2 * first_status[7:0]));
+        script[9+offset].clear = 1'b1;
+        script_run();
+        foreach (script_overflow[k]) begin
+          if (script_overflow[k] !== (k == 10)) begin
+            error($sformatf("clear at %0d: overflow %0b in cycle %0d", offset, script_overflow[k], k
+                  ));
+          end
+        end
+        settle();
+        counted = offset == -1;
+        read_word(AddrDrops, word);
+        check($sformatf("clear at %0d, queue full: LOG_DROPS", offset), word, counted);
+        read_word(AddrStatus, status);
+        check($sformatf("clear at %0d, queue full: OVERFLOW", offset), status[StatusOverflowBit],
+              counted);
+      end
+    end
+    check_final_status();
+  endtask
+
+  // First violations among entries made in every cycle from 15 to 30, non-violations
+  // unless a case says otherwise. V0 is made in 10, before the entries.
+  typedef enum int {
+    FvThenNone,           // V1 in 20, none in 21: V1 kept with its own message
+    FvThenFv,             // V1 in 20, V2 in 21: V1 kept
+    FvInClearThenFv,      // V1 and a clear in 20, V2 in 21: V2 kept
+    FvClearThenFv,        // V1 in 20, clear in 21, V2 in 22: V2 kept
+    FvClearWithFv,        // V1 in 20, clear and V2 in 21: nothing kept
+    FvClearNoneThenFv,    // V1 in 20, clear in 21, none in 22, V2 in 23: V2 kept
+    KeptClearWithFvThen,  // V0 kept, clear and V1 in 20, V2 in 21: V2 kept
+    KeptClearThenFv       // V0 kept, clear in 19, V1 in 20: V1 kept
+  } fv_case_e;
+
+  // The entry kept as first violation as a read answered in cycle a sees it, or -1.
+  // An entry made in k arrives in k+1 and is seen from k+2; a clear given in c empties
+  // the record in c+1, seen from c+2.
+  function automatic int fv_seen(fv_case_e scenario, int answer);
+    case (scenario)
+      FvThenNone, FvThenFv: return answer >= 22 ? 20 : -1;
+      FvInClearThenFv: return answer >= 23 ? 21 : -1;
+      FvClearThenFv: return answer == 22 ? 20 : answer >= 24 ? 22 : -1;
+      FvClearWithFv: return answer == 22 ? 20 : -1;
+      FvClearNoneThenFv: return answer == 22 ? 20 : answer >= 25 ? 23 : -1;
+      KeptClearWithFvThen: return answer >= 12 && answer <= 21 ? 10 : answer >= 23 ? 21 : -1;
+      default: return answer >= 12 && answer <= 20 ? 10 : answer >= 22 ? 20 : -1;
+    endcase
+  endfunction
+
+  task automatic test_fv_edges();
+    for (int scenario = int'(FvThenNone); scenario <= int'(KeptClearThenFv); scenario++) begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        int kept;  // cycle of the entry kept, or -1
+        settle();
+        script_new(36);
+        script[2].clear = 1'b1;
+        for (int unsigned k = 15; k <= 30; k++) script_entry(k, 4'h0);
+        case (fv_case_e'(scenario))
+          FvThenNone: begin
+            script_entry(20, 4'(pick(1, 13)));
+            kept = 20;
+          end
+          FvThenFv: begin
+            script_entry(20, 4'(pick(1, 13)));
+            script_entry(21, 4'(pick(1, 13)));
+            kept = 20;
+          end
+          FvInClearThenFv: begin
+            script_entry(20, 4'(pick(1, 13)));
+            script[20].clear = 1'b1;
+            script_entry(21, 4'(pick(1, 13)));
+            kept = 21;
+          end
+          FvClearThenFv: begin
+            script_entry(20, 4'(pick(1, 13)));
+            script[21].clear = 1'b1;
+            script_entry(22, 4'(pick(1, 13)));
+            kept = 22;
+          end
+          FvClearWithFv: begin
+            script_entry(20, 4'(pick(1, 13)));
+            script[21].clear = 1'b1;
+            script_entry(21, 4'(pick(1, 13)));
+            kept = -1;
+          end
+          FvClearNoneThenFv: begin
+            script_entry(20, 4'(pick(1, 13)));
+            script[21].clear = 1'b1;
+            script_entry(23, 4'(pick(1, 13)));
+            kept = 23;
+          end
+          KeptClearWithFvThen: begin
+            script_entry(10, 4'(pick(1, 13)));
+            script[20].clear = 1'b1;
+            script_entry(20, 4'(pick(1, 13)));
+            script_entry(21, 4'(pick(1, 13)));
+            kept = 21;
+          end
+          default: begin
+            script_entry(10, 4'(pick(1, 13)));
+            script[19].clear = 1'b1;
+            script_entry(20, 4'(pick(1, 13)));
+            kept = 20;
+          end
+        endcase
+        // FV_INFO answered in every cycle from 18 to 27 over both parities
+        for (int unsigned k = 16 + parity; k <= 33; k += 2) begin
+          script_read(k, k >= 17 && k <= 26 ? AddrFvInfo : 12'(pick(
+                      int'(AddrFvEvt), int'(AddrFvStamp))));
+        end
+        script_run();
+        foreach (script[k]) begin
+          if (script[k].read && script[k].addr == AddrFvInfo) begin
+            int          seen;
+            logic [31:0] info;
+            seen = fv_seen(fv_case_e'(scenario), k + 1);
+            info = seen < 0 ? '0 : {1'b1, 19'h0, script[seen].msg.cluster, 1'b0,
+                                    script[seen].entry.kind, script[seen].entry.code};
+            check($sformatf("%s: FV_INFO answered in cycle %0d", fv_case_e'(scenario), k + 1),
+                  script_answer[k], info);
+          end
+        end
+        settle();
+        check_first_violation(kept >= 0, kept >= 0 ? script[kept].entry : '0,
+                              kept >= 0 ? script[kept].msg : '0, $sformatf(
+                              "%s", fv_case_e'(scenario)));
+      end
+    end
+    read_row(recent_row());
+    check_final_status();
+  endtask
+
   // SEQUENCE
   initial begin
     start("random", "log_");
@@ -569,6 +1000,10 @@ module tb_log;
       "first_violation": test_first_violation();
       "clear": test_clear();
       "reset": test_reset();
+      "flood_rows": test_flood_rows();
+      "freeze_edges": test_freeze_edges();
+      "clear_edges": test_clear_edges();
+      "fv_edges": test_fv_edges();
       default: fail({"unknown test ", test});
     endcase
 
