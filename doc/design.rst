@@ -1308,6 +1308,51 @@ later. PREADY and PSLVERR come from flops and simple gates on PSEL and PENABLE. 
 transfer whose setup phase falls in reset is decoded in its first access cycle
 instead, because the decode flops cannot load in reset.
 
+The trigger log registers its inputs from the control path at its own ports (design
+review R27). The assembled timing found the entry of ``tev_trig_rx``, whose code and
+valid are decoded from the message register in the cycle of the entry, running into
+the write queue, the drop counter, the freeze and the first-violation logic of the
+log, 0.438 ns short at the slow corner. The rule is now that every input of
+``tev_trig_log`` from ``tev_ctrl`` ends in a flop of the log, through at most one
+gate: ``log_valid``, ``log`` (64 bits), ``halted`` and the counter clear in an input
+stage, and the orbit, class mask and cluster of ``log_msg`` at the first-violation
+registers. The log therefore takes each entry one cycle after it is made, and
+``halted`` and the clear one cycle late with it, as the specification says
+(Trigger-message log, Writing). The freeze is a flop of its own, loaded with
+``halted`` of this cycle and the last, so it runs from the second cycle after
+``STATUS.HALTED`` rises to the cycle after the halt. Window accesses are not
+delayed. The entry register loads in every cycle and is read only with its valid
+bit, so it needs neither an enable multiplexer nor a clock gate, whose enable would
+have come late from the other unit.
+
+The 136 bits of orbit, class mask and cluster are used only by the first-violation
+registers, so they are not registered in the input stage. They are captured
+speculatively from ``log_msg``, which comes from the message register, in the cycle
+in which an entry is made, and the entry is confirmed in the next cycle from the
+registered entry, which sets the valid bit and takes code, kind, counters and stamp.
+The capture is enabled in every cycle after which no violation is kept: no violation
+is kept and none is confirmed in that cycle, or a clear reaches the log in it. The
+clear case matters when a violation is kept: an entry made in the cycle in which the
+clear reaches the log can be confirmed in the next cycle. An entry in the cycle of
+the clear is not confirmed, and a confirm closes the capture in its own cycle, so
+the entry after a first violation never overwrites its message. Both enables come
+from flops, the message and entry fields of the record are each held in a
+``tev_gated_reg``, and the assertions at the end of ``tev_trig_log`` check that a
+confirmed record holds the message of the cycle before, that the capture was open
+before every entry that could be confirmed, and that a kept record stays unchanged
+until a clear.
+
+The input stage adds 67 flops (the entry, its valid bit, the clear and the second
+flop of the freeze), and the unit went from 437 to 504 flops. Registering the rest
+of ``log_msg`` would have added 136 more, about 6,800 um2. Because the 200 bits of
+the first-violation record moved behind two clock gates in place of their enable
+multiplexers, ``make synth TOP=tev_trig_log`` gives 40,256 um2 of standard cells,
+600 um2 less than before the change (40,858 um2). The unit tests ``log_flood_rows``,
+``log_freeze_edges``, ``log_clear_edges`` and ``log_fv_edges`` check the cycles of
+the drops, both ends of the freeze, the clear in the cycle before, in and after the
+cycle of an entry, and the first violation before a non-violation entry, another
+violation and a clear.
+
 Synthesis settings
 ------------------
 
