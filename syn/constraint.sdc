@@ -27,27 +27,46 @@ if { $::env(DESIGN_NAME) eq "tev_top" } {
 # Every register of the block sees the clock at one common insertion delay, which the
 # clock tree of the block delivers by driving each unit's clock pin early by the
 # unit's own insertion delay. A unit laid out alone therefore times its ports against
-# a virtual clock whose source latency is its own insertion delay (UNIT_CLOCK_LATENCY
-# from syn/pnr.mk), so that its neighbours count as clocked together with its
-# registers. Until clock-tree synthesis the unit's clock is ideal and carries the same
-# latency as network latency, which the propagated tree replaces afterwards.
-set port_clock clk
+# virtual clocks at its own insertion delay, UNIT_CLOCK_LATENCY from syn/pnr.mk, so
+# that its neighbours count as clocked together with its registers. The insertion
+# delay differs between the corners, and a latency cannot be set per corner, so the
+# slow figure is given as the late latency of the launching clock and the early one
+# of the capturing clock, and the fast figure the other way round. Setup at the slow
+# corner and hold at the fast corner then see their own figure. Until clock-tree
+# synthesis the unit's clock is ideal at the slow figure.
+#
+# For hold, a register of a neighbouring unit sees the clock within 0.1 ns of the
+# unit's own registers (the skew allowance of make pnr-top). Outputs change no
+# earlier than 0.2 ns after the unit's own clock, so inputs change no earlier than
+# 0.1 ns after it.
+set input_clock clk
+set output_clock clk
 if { $::env(DESIGN_NAME) ne "tev_top" } {
-  if { ![info exists ::env(UNIT_CLOCK_LATENCY)] ||
-       ![string is double -strict $::env(UNIT_CLOCK_LATENCY)] } {
-    error "clock latency: UNIT_CLOCK_LATENCY is not a delay in ns for $::env(DESIGN_NAME)"
+  if { ![info exists ::env(UNIT_CLOCK_LATENCY)] || [llength $::env(UNIT_CLOCK_LATENCY)] != 2 } {
+    error "clock latency: UNIT_CLOCK_LATENCY is not 'slow fast' in ns for $::env(DESIGN_NAME)"
   }
-  set unit_latency $::env(UNIT_CLOCK_LATENCY)
-  create_clock -name port_clk -period $clk_period
-  set_clock_latency -source $unit_latency [get_clocks port_clk]
-  set_clock_latency $unit_latency [get_clocks clk]
-  set port_clock port_clk
+  lassign $::env(UNIT_CLOCK_LATENCY) latency_slow latency_fast
+  if { ![string is double -strict $latency_slow] || ![string is double -strict $latency_fast]
+       || $latency_fast > $latency_slow } {
+    error "clock latency: UNIT_CLOCK_LATENCY '$::env(UNIT_CLOCK_LATENCY)' is not 'slow fast' in ns"
+  }
+  create_clock -name input_clk -period $clk_period
+  create_clock -name output_clk -period $clk_period
+  set_clock_latency -source -max $latency_slow [get_clocks input_clk]
+  set_clock_latency -source -min $latency_fast [get_clocks input_clk]
+  set_clock_latency -source -min $latency_slow [get_clocks output_clk]
+  set_clock_latency -source -max $latency_fast [get_clocks output_clk]
+  set_clock_latency $latency_slow [get_clocks clk]
+  set input_clock input_clk
+  set output_clock output_clk
+  set input_min 0.1
+  set output_min -0.2
 }
 
-set_input_delay -max $input_max -clock $port_clock $data_inputs
-set_input_delay -min $input_min -clock $port_clock $data_inputs
-set_output_delay -max $output_max -clock $port_clock [all_outputs]
-set_output_delay -min $output_min -clock $port_clock [all_outputs]
+set_input_delay -max $input_max -clock $input_clock $data_inputs
+set_input_delay -min $input_min -clock $input_clock $data_inputs
+set_output_delay -max $output_max -clock $output_clock [all_outputs]
+set_output_delay -min $output_min -clock $output_clock [all_outputs]
 
 # UNIT BUDGET
 # A unit laid out alone takes the maximum delay of each port from syn/port_budget.txt,
@@ -75,9 +94,9 @@ if { $::env(DESIGN_NAME) ne "tev_top" } {
     }
     set ports [dict get $ports_of $port]
     if { $direction eq "input" } {
-      set_input_delay -max $delay -clock $port_clock $ports
+      set_input_delay -max $delay -clock $input_clock $ports
     } else {
-      set_output_delay -max $delay -clock $port_clock $ports
+      set_output_delay -max $delay -clock $output_clock $ports
     }
   }
   close $budget_file

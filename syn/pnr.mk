@@ -38,22 +38,25 @@ else
 endif
 
 # CLOCK LATENCY
-# Insertion delay of each unit's own clock tree in ns, at the slow corner from the
-# clock pin to its registers and macros. The ports of a unit are timed against a
-# virtual clock with this latency (syn/constraint.sdc), and the clock tree of the block
-# must drive the unit's clock pin this much ahead of the block's common insertion
-# delay. syn/pnr_report.sh gives the insertion delay of every routed tree beside it.
-PNR_CLOCK_LATENCY_tev_mem_arb = 1.80
-PNR_CLOCK_LATENCY_tev_desc_store = 0.80
-PNR_CLOCK_LATENCY_tev_ctrl = 0.70
-PNR_CLOCK_LATENCY_tev_regs = 0.60
-PNR_CLOCK_LATENCY_tev_page_alloc = 0.60
-PNR_CLOCK_LATENCY_tev_trig_log = 0.50
-PNR_CLOCK_LATENCY_tev_builder = 0.50
-PNR_CLOCK_LATENCY_tev_link_rx = 0.50
-PNR_CLOCK_LATENCY_tev_pattern_lane = 0.40
-PNR_CLOCK_LATENCY_tev_rdo = 0.40
-PNR_CLOCK_LATENCY_tev_recovery = 0.30
+# Insertion delay of each unit's own clock tree in ns, slow and fast corner, the mean
+# over its register and macro clock pins. The ports of a unit are timed against
+# virtual clocks with this latency (syn/constraint.sdc), and the clock tree of the
+# block must drive the unit's clock pin this much ahead of the block's common
+# insertion delay. The figures come from the clock trees of the layouts of this RTL
+# after clock-tree synthesis, those of the arbiter, the descriptor store and the
+# trigger log from earlier layouts and the die size. syn/pnr_report.sh gives the
+# insertion delay of every routed tree beside them.
+PNR_CLOCK_LATENCY_tev_mem_arb = 1.80 0.90
+PNR_CLOCK_LATENCY_tev_regs = 1.34 0.70
+PNR_CLOCK_LATENCY_tev_desc_store = 1.10 0.55
+PNR_CLOCK_LATENCY_tev_ctrl = 1.05 0.57
+PNR_CLOCK_LATENCY_tev_builder = 1.05 0.52
+PNR_CLOCK_LATENCY_tev_link_rx = 1.00 0.48
+PNR_CLOCK_LATENCY_tev_trig_log = 0.90 0.45
+PNR_CLOCK_LATENCY_tev_rdo = 0.65 0.31
+PNR_CLOCK_LATENCY_tev_page_alloc = 0.62 0.33
+PNR_CLOCK_LATENCY_tev_pattern_lane = 0.36 0.17
+PNR_CLOCK_LATENCY_tev_recovery = 0.25 0.11
 ifeq ($(PNR_CLOCK_LATENCY_$(DESIGN_NAME)),)
   $(error pnr: no clock latency for $(DESIGN_NAME) in syn/pnr.mk)
 endif
