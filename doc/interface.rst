@@ -1524,8 +1524,9 @@ end of a run clear) one cycle late, so that every entry meets them as in the cyc
 which it was made. Below, "the cycle of an entry" at the log is the cycle in which it
 arrives, and "the cycle of the clear" is the cycle after the one in which the clear is
 given. Window accesses are not delayed. A change that an arriving entry or a clear
-makes to ``LOG_STATUS``, ``LOG_DROPS``, the first-violation registers or
-``IRQ_STATUS.LOG_OVERFLOW`` is seen from the cycle after its cycle at the log.
+makes to ``LOG_STATUS``, ``LOG_DROPS`` or the first-violation registers is seen from
+the cycle after its cycle at the log, and ``IRQ_STATUS.LOG_OVERFLOW`` is set from the
+second cycle after it.
 
 Entries are written in the order they arrive, each at row ``WRITE_PTR``, which then
 advances modulo 256. ``WRAP_COUNT`` counts its wraps from 255 to 0, modulo 2^16, so
