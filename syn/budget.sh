@@ -2,7 +2,10 @@
 # usage: syn/budget.sh NETLIST OUT_DIR
 # Writes syn/port_budget.txt, the input and output delays of every port of every unit
 # that make pnr lays out, from the slow-corner timing of the make synth netlist of
-# tev_top (syn/budget.tcl). Fails if the netlist cannot be timed or a unit has no row.
+# tev_top (syn/budget.tcl). Fails if the netlist cannot be timed, a unit has no row, or
+# a path crosses more than one unit between the unit that launches it and the unit that
+# captures it and is not a listed handshake (PATH RULE in syn/budget.tcl); the table is
+# then not written.
 set -euo pipefail
 netlist=$1 out=$2
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -40,9 +43,18 @@ STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist DESIGN_NAME=tev_top \
   SDC_FILE=$repo/syn/constraint.sdc BUDGET_UNITS=$units BUDGET_WIRE=$wire \
   BUDGET_OUT=$out/port_budget.rows BUDGET_PORTS=$out/unit_ports.txt \
   openroad -no_init -no_splash -exit "$repo/syn/budget.tcl" >"$out/budget.log" 2>&1 || {
-  echo "budget: OpenROAD failed, see $out/budget.log"
+  if grep -q 'budget: path rule: .* kinds of path cross' "$out/budget.log"; then
+    grep '^budget: path rule' "$out/budget.log"
+    echo "budget: FAILED, a path crosses more than one unit between the unit that launches it"
+    echo "  and the unit that captures it (listed above), so syn/port_budget.txt is not written."
+    echo "  Give the path a register stage, or list a handshake whose ready depends on its own"
+    echo "  valid in syn/budget.tcl (PATH RULE) and doc/design.rst. Log: $out/budget.log"
+  else
+    echo "budget: OpenROAD failed, see $out/budget.log"
+  fi
   exit 1
 }
+grep '^budget: path rule' "$out/budget.log"
 for unit in $units; do
   grep -q "^$unit " "$out/port_budget.rows" || { echo "budget: no port of $unit was timed"; exit 1; }
 done

@@ -229,6 +229,19 @@ proc path_crossings {pins} {
   return $crossings
 }
 
+# The owners that a path passes through in order, a top-level port as "port" and
+# glue logic left out.
+proc path_owners {pins} {
+  set owners {}
+  foreach pin $pins {
+    set owner [expr {[is_port $pin] ? "port" : [pin_owner $pin]}]
+    if {$owner ne "" && $owner ne [lindex $owners end]} {
+      lappend owners $owner
+    }
+  }
+  return $owners
+}
+
 # SPLIT
 # The worst path through each port gives the number of crossings k of the port's
 # paths and which crossing j the port is. A path runs from s0 (the input delay of a
@@ -240,6 +253,7 @@ proc path_crossings {pins} {
 # wires (S < 0) has every delay scaled by 1 + S / L instead. A port whose worst path
 # crosses to no other unit keeps the timing it has.
 set split [dict create]
+set worst_path_of [dict create]
 set searched_paths {}
 set crossing_counts [dict create]
 set searched [clock seconds]
@@ -287,10 +301,18 @@ dict for {key worst} $worst_bit {
   dict set split $key [list $found $count $start $end]
   lappend searched_paths [list $pins $arrivals $crossings]
   dict lappend crossing_counts $count $key
+  dict set worst_path_of $key [list [get_full_name [lindex $pins 0]] [get_full_name [lindex $pins end]] \
+    [path_owners $pins]]
 }
 puts "budget: [dict size $split] path searches ([expr {[clock seconds] - $searched}] s)"
 foreach count [lsort -integer [dict keys $crossing_counts]] {
   puts "budget: [llength [dict get $crossing_counts $count]] ports on paths of $count crossings"
+  if {$count >= 3} {
+    foreach key [dict get $crossing_counts $count] {
+      lassign [dict get $worst_path_of $key] from to owners
+      puts "budget:   $key: $from to $to through [join $owners { > }]"
+    }
+  }
 }
 
 # Budget time of the sending side of crossing j of k, from the arrival and slack
@@ -487,3 +509,273 @@ foreach key [lsort [dict keys $delays]] {
 }
 close $out
 puts "budget: [dict size $delays] ports written ([expr {[clock seconds] - $started}] s)"
+
+# PATH RULE
+# A path may cross at most one unit between the unit that launches it and the unit
+# that captures it. The longest path that the split above is made for is a valid from
+# unit A through the combinational ready of unit B back into A: launch A, B between,
+# capture A (or another unit C). A register outside the units counts as a unit of its
+# own, as for the crossings, and a port of tev_top as the unit outside the block on its
+# side, so that a path from an input of tev_top may cross one unit before the unit that
+# captures it. A path with more units between is an error, unless it goes through the
+# ready of a handshake that depends on its own valid and is listed below, by name and
+# with its reason, and in doc/design.rst (Port budget). Every path of the block is
+# counted, not only the worst path of each port: a delay of 1000 ns on the net into
+# every receiving pin of a new owner makes the slack at a pin count the crossings of
+# the path through it with the most of them, in one timing update. The table is
+# written first, because these delays replace the timing of the block.
+#
+# An exception is {name units through reason}: the owners of the path in order (unit
+# modules, a register outside the units by its instance name without bits, a port of
+# tev_top as "port"), the ready output {module port} that the path passes and why the
+# handshake cannot be cut. None is listed: of the long paths of the netlist of this
+# revision none goes through a ready that depends on its own valid.
+set rule_exceptions {
+}
+set rule_step 1000.0
+set port_owner "port"
+
+proc rule_module {owner} {
+  global module_of
+  if {[dict exists $module_of $owner]} {
+    return [dict get $module_of $owner]
+  }
+  if {$owner eq "port"} {
+    return "port"
+  }
+  regsub {\$.*$} $owner {} name
+  regsub -all {\[[0-9]+\]} $name {} name
+  return $name
+}
+
+proc rule_drivers {pin} {
+  set drivers {}
+  foreach object [get_fanin -to $pin -flat -pin_levels 1] {
+    set direction [get_property $object direction]
+    if {[is_port $object] ? $direction eq "input"
+        : $direction eq "output" && ![get_property $object is_hierarchical]} {
+      lappend drivers $object
+    }
+  }
+  return $drivers
+}
+
+# Owners of the sources of a driver, back through the glue logic.
+set rule_sources [dict create]
+proc rule_source_owners {driver} {
+  global rule_sources
+  set name [get_full_name $driver]
+  if {[dict exists $rule_sources $name]} {
+    return [dict get $rule_sources $name]
+  }
+  set owners [pin_owner $driver]
+  if {$owners eq ""} {
+    foreach pin [get_pins -of_objects [get_cells -of_objects $driver] -filter "direction==input"] {
+      foreach source [rule_drivers $pin] {
+        lappend owners {*}[rule_source_owners $source]
+      }
+    }
+    set owners [lsort -unique $owners]
+  }
+  dict set rule_sources $name $owners
+  return $owners
+}
+
+# The receiving pins: the loads inside a unit of each of its inputs, the data pins of
+# the registers outside the units and the outputs of tev_top.
+set rule_started [clock seconds]
+set receivers {}
+dict for {instance cell} $unit_cells {
+  foreach hier_pin [get_pins -of_objects $cell -filter "direction==input"] {
+    if {[regsub {_[0-9]+$} [get_property $hier_pin lib_pin_name] {}] eq "clk"} {
+      continue
+    }
+    set loads {}
+    foreach load [leaf_loads $hier_pin] {
+      if {[pin_owner $load] eq $instance} {
+        lappend loads $load
+      }
+    }
+    lappend receivers [list $instance $hier_pin $loads]
+  }
+}
+foreach pin [all_registers -data_pins] {
+  set owner [pin_owner $pin]
+  if {[dict exists $glue_registers $owner]} {
+    lappend receivers [list $owner $pin [list $pin]]
+  }
+}
+foreach port [all_outputs] {
+  lappend receivers [list port $port [list $port]]
+}
+set stepped 0
+foreach receiver $receivers {
+  lassign $receiver owner pin loads
+  set drivers [rule_drivers $pin]
+  if {[llength $drivers] == 0} {
+    continue
+  }
+  set driver [lindex $drivers 0]
+  set crossing 0
+  foreach source [rule_source_owners $driver] {
+    if {$source ne $owner && $source ne ""
+        && !([dict exists $glue_registers $source] && [dict exists $glue_registers $owner])} {
+      set crossing 1
+    }
+  }
+  if {$crossing} {
+    foreach load $loads {
+      set_assigned_delay -net -max -from $driver -to $load $rule_step
+      incr stepped
+    }
+  }
+}
+
+# The owners of a path in order, and its crossings, each named by the unit ports (or the
+# pins of a register outside the units, or a port of tev_top) on its two sides.
+proc rule_port {pin side} {
+  global exit_keys entry_keys glue_registers
+  set name [get_full_name $pin]
+  if {[is_port $pin]} {
+    return "tev_top.$name"
+  }
+  set owner [pin_owner $pin]
+  if {[dict exists $glue_registers $owner]} {
+    return "[rule_module $owner].[file tail $name]"
+  }
+  set keys [expr {$side eq "exit" ? $exit_keys : $entry_keys}]
+  if {![dict exists $keys $name]} {
+    return $name
+  }
+  set ports {}
+  foreach key [dict get $keys $name] {
+    lappend ports "[lindex $key 0].[lindex $key 1]"
+  }
+  return [join [lsort -unique $ports] "|"]
+}
+
+proc rule_path {path_end} {
+  global glue_registers
+  set owners {}
+  set crossings {}
+  set previous ""
+  set last ""
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set owner [pin_owner $pin]
+    if {$owner eq ""} {
+      continue
+    }
+    if {$previous ne "" && $owner ne $previous
+        && !([dict exists $glue_registers $owner] && [dict exists $glue_registers $previous])} {
+      lappend crossings "[rule_port $last exit] > [rule_port $pin entry]"
+    }
+    if {$owner ne [lindex $owners end]} {
+      lappend owners $owner
+    }
+    set previous $owner
+    set last $pin
+  }
+  return [list $owners $crossings]
+}
+
+proc rule_exception {owners crossings} {
+  global rule_exceptions
+  set modules [lmap owner $owners {rule_module $owner}]
+  foreach exception $rule_exceptions {
+    lassign $exception name units through
+    if {$modules eq $units
+        && [lsearch -glob $crossings "[join $through .] > *"] >= 0} {
+      return $name
+    }
+  }
+  return ""
+}
+
+# LONG CROSSINGS
+# The slack at a receiving pin is about -1000 ns times the crossings of the path
+# through it with the most of them. Every input port of a unit (over all its
+# instances), register data pin and output of tev_top where that count exceeds two is
+# searched once, through its pin with the least slack. A path that is a listed
+# handshake, or that has fewer crossings counted on the path itself (a glue gate
+# between two sources adds the step on every path through it), is followed by up to
+# 100 more paths through that pin. Each kind of long path is reported once, with the
+# number of receiving pins it was found at.
+set worst_receiver [dict create]
+foreach receiver $receivers {
+  lassign $receiver owner pin loads
+  foreach load $loads {
+    set slack [get_property $load slack_max]
+    if {![string is double -strict $slack] || $slack > -2.5 * $rule_step} {
+      continue
+    }
+    set crossings [expr {round(-$slack / $rule_step)}]
+    regsub {\[[0-9]+\]$} [rule_port $load entry] {} group
+    if {![dict exists $worst_receiver $group] || $slack < [lindex [dict get $worst_receiver $group] 1]} {
+      dict set worst_receiver $group [list $load $slack $crossings]
+    }
+  }
+}
+set groups [dict create]
+set excused [dict create]
+set capped {}
+dict for {group worst} $worst_receiver {
+  lassign $worst load slack
+  set found 0
+  foreach count {1 100} {
+    set path_ends [find_timing_paths -through $load -path_delay max -group_path_count $count \
+                     -endpoint_path_count $count -slack_max [expr {-2.5 * $rule_step}]]
+    foreach path_end $path_ends {
+      lassign [rule_path $path_end] owners crossings
+      if {[llength $owners] <= 3} {
+        continue
+      }
+      set name [rule_exception $owners $crossings]
+      if {$name ne ""} {
+        dict set excused $name 1
+        continue
+      }
+      set signature [list [lmap owner $owners {rule_module $owner}] $crossings]
+      if {![dict exists $groups $signature]} {
+        dict set groups $signature [list [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]] $owners {}]
+      }
+      set entry [dict get $groups $signature]
+      dict set groups $signature [lreplace $entry 3 3 [lsort -unique [concat [lindex $entry 3] $group]]]
+      set found 1
+      break
+    }
+    if {$found} {
+      break
+    }
+    if {$count == 100 && [llength $path_ends] >= 100} {
+      lappend capped [get_full_name $load]
+    }
+  }
+}
+puts "budget: path rule: [dict size $worst_receiver] receiving ports on paths through more than one unit\
+  between launch and capture, of $stepped receiving pins ([expr {[clock seconds] - $rule_started}] s)"
+foreach name [dict keys $excused] {
+  puts "budget: path rule: listed handshake $name is a long path here"
+}
+foreach exception $rule_exceptions {
+  if {![dict exists $excused [lindex $exception 0]]} {
+    puts "budget: path rule: listed handshake [lindex $exception 0] is on no long path, remove it"
+  }
+}
+foreach load $capped {
+  puts "budget: path rule: more than 100 long paths through $load, the first 100 were read"
+}
+foreach signature [lsort [dict keys $groups]] {
+  lassign [dict get $groups $signature] from to owners seen
+  set between [expr {[llength $owners] - 2}]
+  puts "budget: path rule: $between units between launch and capture: $from to $to"
+  puts "budget: path rule:   units [join $owners { > }]"
+  puts "budget: path rule:   crossings [join [lindex $signature 1] {, }]"
+  puts "budget: path rule:   the worst path into [join $seen {, }]"
+}
+if {[dict size $groups] > 0} {
+  error "budget: path rule: [dict size $groups] kinds of path cross more than one unit between\
+    launch and capture (above), and none of them is a listed handshake"
+}
+puts "budget: path rule met"
