@@ -2,11 +2,16 @@
 # usage: syn/top_timing.sh NETLIST PNR_DIR OUT_DIR
 # Times tev_top at the slow and fast corners from a timing model of every routed unit
 # in PNR_DIR/UNIT (syn/unit_models.tcl) and the glue logic of the make synth NETLIST
-# (syn/top_timing.tcl), with the wire allowance on every net between units, and prints
-# one row per corner. Fails when a layout or a model is missing, a unit input that
-# another unit drives is not timed, an endpoint is unconstrained, a summary is
-# missing, or a slack is negative. PNR_TOP_SYNTH_UNITS=1 times the units without a
-# layout from their synthesized netlists, to see the paths, and fails all the same.
+# (syn/top_timing.tcl), with the wire allowance on every net between units, every
+# register at the common clock insertion delay (the clock pin of a routed unit ahead by
+# the unit's own insertion delay, measured beside its model) and the skew allowance
+# between units, and prints one row per corner and the clock latency of every unit.
+# Fails when a layout, a model or its insertion delay is missing, an insertion delay
+# exceeds the common one, a unit input that another unit drives is not timed, an
+# endpoint is unconstrained, a summary is missing, or a slack is negative.
+# PNR_TOP_SYNTH_UNITS=1 times the units without a layout from their synthesized
+# netlists, to see the paths, and fails all the same. PNR_TOP_CLOCK_TARGET sets the
+# common insertion delay for an experiment (2.0 ns).
 set -euo pipefail
 netlist=$1 pnr=$2 out=$3
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -16,6 +21,10 @@ sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
 units=${TOP_UNITS:?TOP_UNITS not set}
 debug=${PNR_TOP_SYNTH_UNITS:-0}
 wire=0.5
+# Common clock insertion delay of the block in ns, at least the largest insertion
+# delay of a unit, and the skew allowance between units on setup and on hold
+# (doc/design.rst, Clock latency budget).
+target=${PNR_TOP_CLOCK_TARGET:-2.0} skew_setup=0.30 skew_hold=0.15
 [[ -s $netlist ]] || { echo "pnr-top: no netlist $netlist"; exit 1; }
 mkdir -p "$out/models"
 
@@ -51,7 +60,7 @@ for unit in $units; do
   pids=()
   for corner in slow fast; do
     model=$out/models/${unit}_$corner.lib
-    rm -f "$model" "$model.min"
+    rm -f "$model" "$model.min" "$model.clock"
     MODEL_LIBS=$(corner_libs $corner "$results/6_final.v") MODEL_ODB=$results/6_final.odb \
       MODEL_SDC=$results/6_final.sdc MODEL_SPEF=$results/6_final.spef MODEL_UNIT=$unit \
       MODEL_CORNER=$corner MODEL_OUT=$model \
@@ -65,7 +74,8 @@ for unit in $units; do
       echo "pnr-top: OpenROAD failed on the $corner model of $unit, see $log"
       written=0
     elif grep -q '^\[ERROR' "$log" || ! grep -q "^  cell (\"$unit\")" "$model" 2>/dev/null \
-         || ! grep -q "^MODEL $unit $corner earliest outputs written" "$log"; then
+         || ! grep -q "^MODEL $unit $corner earliest outputs written" "$log" \
+         || ! grep -q "^insertion [0-9.]* " "$model.clock" 2>/dev/null; then
       echo "pnr-top: no $corner model of $unit, see $log"
       written=0
     fi
@@ -109,6 +119,7 @@ for corner in slow fast; do
   log=$out/top_$corner.log
   TOP_CORNER=$corner TOP_OUT=$out TOP_LIBS=$libs TOP_NETLIST=$out/tev_top.v TOP_MODELS=$out/models \
     TOP_UNITS=$units TOP_SYNTHESIZED="${synthesized[*]}" TOP_WIRE=$wire DESIGN_NAME=tev_top \
+    TOP_TARGET=$target TOP_SKEW_SETUP=$skew_setup TOP_SKEW_HOLD=$skew_hold \
     SDC_FILE=$repo/syn/constraint.sdc \
     sta -no_init -no_splash -exit "$repo/syn/top_timing.tcl" >"$log" 2>&1 || {
     echo "pnr-top: OpenSTA failed at the $corner corner, see $log"
@@ -149,6 +160,8 @@ for corner in slow fast; do
   read -r _ _ _ unconstrained _ open <<<"$line"
   grep -Eq "^TOP $corner wire_allowance [1-9][0-9]* loads$" "$log" \
     || { echo "pnr-top: no wire allowance at the $corner corner, see $log"; status=1; row=missed; }
+  grep -Eq "^TOP $corner clock_target " "$log" \
+    || { echo "pnr-top: no clock latency at the $corner corner, see $log"; status=1; row=missed; }
   grep -Eq "^TOP $corner earliest_arcs [0-9]+$" "$log" \
     || { echo "pnr-top: no earliest output delays at the $corner corner, see $log"; status=1; row=missed; }
   [[ "${timing[*]}" != *-* && $unconstrained -eq 0 && $open -eq 0 && ${#synthesized[@]} -eq 0 ]] || row=missed
@@ -158,6 +171,28 @@ for corner in slow fast; do
 done
 echo "(slack: worst ns / total negative ns / failing endpoints; between: failing setup / hold endpoints"
 echo " on paths between units; unconstr: unconstrained endpoints; open: unit inputs without an arc)"
+
+# CLOCK LATENCY
+# The insertion delay of each routed unit and the latency of its clock pin, which
+# together make the common insertion delay, and where the other registers are clocked.
+echo
+printf 'clock: common insertion %.2f ns, skew allowance %.2f ns setup, %.2f ns hold\n' \
+  "$target" "$skew_setup" "$skew_hold"
+printf '%-18s %22s %22s\n' unit "slow insertion / pin" "fast insertion / pin"
+for unit in "${modeled[@]}"; do
+  row=()
+  for corner in slow fast; do
+    read -r insertion pin < <(awk -v u="$unit" '$1 == "TOP" && $3 == "clock" && $4 == u { print $6, $9 }' \
+      "$out/top_$corner.log" 2>/dev/null) || true
+    row+=("${insertion:--} / ${pin:--}")
+  done
+  printf '%-18s %22s %22s\n' "$unit" "${row[@]}"
+done
+for corner in slow fast; do
+  awk -v c="$corner" '$1 == "TOP" && $2 == c && $3 == "clock" && $5 == "registers" {
+    printf "%s: %s registers of %s clocked at %s to %s ns\n", c, $6, $4, $8, $10 }' "$out/top_$corner.log" 2>/dev/null
+done
+echo "(ns; the pin sees the clock at the common insertion less the unit's own insertion)"
 if ((${#synthesized[@]} > 0)); then
   echo "pnr-top: timed from synthesized netlists, no sign-off: ${synthesized[*]}"
 fi

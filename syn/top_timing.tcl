@@ -129,6 +129,58 @@ foreach receiver $receivers {
 }
 puts "TOP $corner wire_allowance $wired loads"
 
+# CLOCK LATENCY
+# Every register of the block sees the clock at the common insertion delay T, so the
+# clock has a source latency of T, which also moves the fixed budget of the ports of
+# tev_top with it. The registers outside the units, and those of a unit timed from its
+# netlist, are reached through the clock net of the top, which has no delay of its own
+# here, so they are clocked at T. The clock pin of a routed unit gets a latency of
+# minus its own insertion delay I at this corner (make pnr-top measures it beside the
+# model), so the pin sees the clock at T - I, and its registers at T within half the
+# unit's skew. The arcs of the model start at the pin and hold the unit's tree, so
+# they are used as they are: with a propagated clock, OpenSTA takes the latency of a
+# pin as the clock arrival there and does not apply the clock tree arcs of the model.
+# The skew allowance between units is a clock uncertainty on setup and on hold. Every
+# path of this run runs between two units, a unit and a register outside the units or
+# a port of tev_top, apart from the two flops of each reset synchronizer and the paths
+# inside a unit timed from its netlist, which take the allowance as well.
+set target $::env(TOP_TARGET)
+set clock [get_clocks clk]
+set_clock_latency -source $target $clock
+set_clock_uncertainty -setup $::env(TOP_SKEW_SETUP) $clock
+set_clock_uncertainty -hold $::env(TOP_SKEW_HOLD) $clock
+puts [format "TOP %s clock_target %.3f ns skew_setup %.3f ns skew_hold %.3f ns" $corner $target \
+  $::env(TOP_SKEW_SETUP) $::env(TOP_SKEW_HOLD)]
+set insertions [dict create]
+dict for {instance cell} $unit_cells {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set module [dict get $module_of $instance]
+  if {![dict exists $insertions $module]} {
+    set file [open $::env(TOP_MODELS)/${module}_$corner.lib.clock]
+    set line [gets $file]
+    close $file
+    if {[lindex $line 0] ne "insertion" || ![string is double -strict [lindex $line 1]]} {
+      error "pnr-top: no clock insertion delay of $module at the $corner corner"
+    }
+    set insertion [lindex $line 1]
+    if {$insertion > $target} {
+      error [format "pnr-top: the insertion delay of %s, %.3f ns at the %s corner, exceeds the\
+        target of %.3f ns" $module $insertion $corner $target]
+    }
+    dict set insertions $module [list $insertion 0]
+  }
+  lassign [dict get $insertions $module] insertion count
+  dict set insertions $module [list $insertion [expr {$count + 1}]]
+  set_clock_latency [expr {-$insertion}] [get_pins $instance/clk]
+}
+dict for {module entry} $insertions {
+  lassign $entry insertion count
+  puts [format "TOP %s clock %s insertion %.3f ns pin_latency %.3f ns instances %d" $corner $module \
+    $insertion [expr {$target - $insertion}] $count]
+}
+
 # EARLIEST OUTPUTS
 # A model has the latest delay of each arc only. Hold is timed with the earliest
 # delay of each output of the routed unit, from a register and from an input, which
@@ -203,6 +255,34 @@ foreach name $open_pins {
   puts "TOP $corner open $name"
 }
 puts "TOP $corner unconstrained_endpoints $unconstrained open_unit_inputs [llength $open_pins]"
+
+# The clock arrival at the registers outside the units and at those of units timed
+# from their netlists, to see that they are clocked at T. The clock pin of a model is
+# left out: its arrival property does not show the latency of the pin, which the paths
+# take.
+set clocked [dict create]
+foreach pin [all_registers -clock_pins] {
+  set owner [pin_owner $pin]
+  if {$owner eq "" || ([dict exists $unit_cells $owner]
+                        && ![get_property [dict get $unit_cells $owner] is_hierarchical])} {
+    continue
+  }
+  set name [expr {[dict exists $glue_registers $owner] ? "outside_units" : [dict get $module_of $owner]}]
+  set arrival [get_property $pin arrival_max_rise]
+  if {![string is double -strict $arrival] || abs($arrival) > 1e6} {
+    continue
+  }
+  if {![dict exists $clocked $name]} {
+    dict set clocked $name [list $arrival $arrival 0]
+  }
+  lassign [dict get $clocked $name] earliest latest count
+  dict set clocked $name [list [expr {min($earliest, $arrival)}] [expr {max($latest, $arrival)}] \
+    [expr {$count + 1}]]
+}
+dict for {name entry} $clocked {
+  lassign $entry earliest latest count
+  puts [format "TOP %s clock %s registers %d at %.3f to %.3f ns" $corner $name $count $earliest $latest]
+}
 
 # SETUP AND HOLD
 # Worst slack, total negative slack and failing endpoints, and how many of those
