@@ -6,11 +6,18 @@
 # nets, the detailed-route DRC count and the power at each corner. With -s cts it
 # prints the same figures after clock-tree synthesis, with placement parasitics and
 # without routing figures, for a layout that stopped later. A unit whose reports or
-# sections are missing gets a message instead of a row. The script fails when a unit
+# sections are missing gets a message instead of a row. Beside the figures it gives the
+# clock insertion delay that syn/pnr.mk configures for the unit (PNR_CLOCK_LATENCY) and
+# the one measured on its tree at the slow corner (the middle of the earliest and the
+# latest arrival at its registers and macros), and it names the units where the two
+# differ by more than 0.15 ns, as a note: the port budget of such a unit was timed
+# against a virtual clock that its tree does not match, and make pnr-top times it with
+# the measured value. The script fails when a unit
 # has no row or misses sign-off (a net unrouted, a DRC violation or a negative slack),
 # so with -s cts it always fails, since a layout at that stage has not signed off.
 # The failing endpoints of each check and corner, with their start points and slack,
-# are listed in WORK/pnr_report_final (or pnr_report_cts).
+# are listed in WORK/pnr_report_final (or pnr_report_cts), or in PNR_REPORT_OUT/UNIT when
+# that is set, for a layout that is not to be written to.
 set -euo pipefail
 stage=final
 if [[ ${1:-} == -s ]]; then
@@ -22,6 +29,7 @@ fi
 repo=$(cd "$(dirname "$0")/.." && pwd)
 base=ihp-sg13g2/tev/base
 platform=${FLOW_HOME:?FLOW_HOME not set}/platforms/ihp-sg13g2
+latency_note=0.15 latency_notes=()
 sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
 
 # ONE UNIT
@@ -55,7 +63,8 @@ report_unit() {
     drc=-
   fi
 
-  out=$work/pnr_report_$stage
+  out=${PNR_REPORT_OUT:+$PNR_REPORT_OUT/$name}
+  out=${out:-$work/pnr_report_$stage}
   mkdir -p "$out"
   local macros slow fast macro
   macros=$(grep -o 'RM_IHPSG13_[A-Za-z0-9_]*' "$netlist" | sort -u || true)
@@ -97,20 +106,36 @@ report_unit() {
     [[ -n $power ]] || { echo "$name: no power total at the $corner corner"; return 1; }
     powers+=("$power")
   done
+  local configured measured
+  configured=$(awk -v u="PNR_CLOCK_LATENCY_$name" '$1 == u && $2 == "=" { print $3 }' "$repo/syn/pnr.mk")
+  measured=$(awk '$1 == "PNR" && $2 == "clock_insertion" { print $3 }' "$log")
+  [[ -n $measured ]] || { echo "$name: no clock insertion delay, see $log"; return 1; }
+  if [[ -z $configured ]] || awk -v m="$measured" -v c="$configured" -v n="$latency_note" \
+       'BEGIN { d = m - c; exit !(d > n + 1e-9 || -d > n + 1e-9) }'; then
+    latency_notes+=("$name ${measured} ns measured, ${configured:-none} configured")
+  fi
   local signoff=met
   [[ $stage == final && $unrouted == 0 && $drc == 0 && "${timing[*]}" != *-* ]] || signoff=missed
-  printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %8s\n' \
+  printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %5s %5s %8s\n' \
     "$name" "$stage" "$cells" "$macro_count" "$die" "$core" "$util" "${timing[@]}" "$unrouted" "$drc" \
-    "${powers[@]}" "$signoff"
+    "${powers[@]}" "${configured:--}" "$measured" "$signoff"
   [[ $signoff == met ]]
 }
 
-printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %8s\n' \
+printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %5s %5s %8s\n' \
   unit stage cells mac "die um" "core um" util% "setup slow" "hold slow" "setup fast" "hold fast" \
-  unrt drc "mW slow" "mW fast" sign-off
-echo "(slack: worst ns / total negative ns / failing endpoints)"
+  unrt drc "mW slow" "mW fast" "clk" "clk" sign-off
+printf '%-16s %-6s %7s %3s %10s %10s %5s %20s %20s %20s %20s %5s %5s %7s %7s %5s %5s %8s\n' \
+  "" "" "" "" "" "" "" "" "" "" "" "" "" "" "" cfg meas ""
+echo "(slack: worst ns / total negative ns / failing endpoints; clk: insertion delay in ns configured"
+echo " in syn/pnr.mk and measured at the slow corner)"
 status=0
 for work in "$@"; do
   report_unit "$work" || status=1
 done
+if ((${#latency_notes[@]} > 0)); then
+  echo "note: clock insertion more than $latency_note ns from syn/pnr.mk (not a sign-off failure;"
+  echo "  make pnr-top uses the measured value):"
+  printf '  %s\n' "${latency_notes[@]}"
+fi
 exit $status

@@ -49,6 +49,28 @@ puts "PNR die_area [ord::get_die_area]"
 puts "PNR core_area [ord::get_core_area]"
 report_design_area
 
+# CLOCK INSERTION
+# The unit's own insertion delay at the slow corner, as syn/unit_models.tcl measures it
+# for make pnr-top: the middle of the earliest and the latest rising clock arrival at
+# the clock pins of the registers and macros, clock gates left out. The arrival of a
+# pin is its latest over the two corners, which is that of the slow corner.
+set arrivals {}
+foreach pin [all_registers -clock_pins] {
+  if { [string match "*gcp*" [get_property [get_cells -of_objects $pin] ref_name]] } {
+    continue
+  }
+  set arrival [get_property $pin arrival_max_rise]
+  if { [string is double -strict $arrival] && abs($arrival) < 1e6 } {
+    lappend arrivals $arrival
+  }
+}
+if { [llength $arrivals] > 0 } {
+  set earliest [tcl::mathfunc::min {*}$arrivals]
+  set latest [tcl::mathfunc::max {*}$arrivals]
+  puts [format "PNR clock_insertion %.3f earliest %.3f latest %.3f sinks %d" \
+    [expr {($earliest + $latest) / 2.0}] $earliest $latest [llength $arrivals]]
+}
+
 # TIMING AND POWER
 foreach corner {slow fast} {
   foreach {check delay} {setup max hold min} {
