@@ -1440,20 +1440,27 @@ We split the slack as follows:
   proportion to the logic delay of the segments, the other half in equal parts among
   the k + 1 segments. A port with less slack than its wires has every delay of the
   path scaled down instead.
-- On a path between two registers every crossing is placed 0.5 ns later, the clock
-  insertion delay of a unit tree, which layout adds to the launching register and
-  gives back at the capturing one.
 - Crossing j must leave its sender by the time it reaches on that schedule and
   arrives at its receiver W later. No input is given an arrival earlier than its
   real arrival plus W, and no output a deadline later than its real required time
   less W.
 
+The times of the split are those of registers that see the clock at the block's
+common insertion delay (Clock latency budget). A unit laid out alone times its ports
+against a virtual clock ``port_clk`` whose source latency is the unit's own insertion
+delay, ``PNR_CLOCK_LATENCY_<unit>`` in ``syn/pnr.mk``, and its own clock, ideal until
+clock-tree synthesis, carries the same latency (``syn/constraint.sdc``). So a port
+delay of the table counts from the moment the unit's registers are clocked, and the
+insertion delay of a tree is no longer part of the budget. The split used to place
+every crossing of a path between two registers 0.5 ns later, for a unit tree that
+layout added to the launching register and gave back at the capturing one. The
+virtual clock replaces that shift.
+
 We first used a split in proportion to logic delay alone. It gave a port driven
-straight from a register about 0.5 ns, while the routed units have clock insertion
-delays of 0.4 ns to 1.1 ns before the clock-to-output, and it gave an input that
-feeds a register directly almost nothing, because layout lengthens these segments by
-fixed amounts rather than in proportion. The equal share and the shift leave every
-such segment at least a nanosecond where the slack allows.
+straight from a register about 0.5 ns, and an input that feeds a register directly
+almost nothing, because layout lengthens these segments by fixed amounts rather than
+in proportion. The equal share leaves every such segment at least a nanosecond where
+the slack allows.
 
 A port takes one delay for all its bits, so two ports can take their budgets from
 different paths, for example a register field that fans out to several units or a
@@ -1481,13 +1488,13 @@ the worst path of a port still exceeds the period afterwards.
        12.5 ns less the earliest required time plus 0.5 ns
      - the receiving segments of the path and the wire
    * - input, minimum
-     - 0.5 ns
-     - a flop of a neighbouring unit beside the port, whose clock arrives at least
-       0.3 ns after the edge at the fast corner, with its clock-to-output
+     - 0.5 ns after the virtual clock
+     - a flop of a neighbouring unit beside the port, clocked with the unit's own
+       registers, with its clock-to-output
    * - output, minimum
-     - -0.5 ns
-     - a flop of a neighbouring unit beside the port, whose clock arrives up to
-       0.5 ns after the edge at the fast corner
+     - -0.5 ns after the virtual clock
+     - a flop of a neighbouring unit beside the port, clocked up to 0.5 ns after the
+       unit's own registers
    * - input drive, output load
      - ``sg13g2_buf_4``, 20 fF
      - the repeater that drives or receives the wire between units
@@ -1511,6 +1518,45 @@ keeps the fixed budget and its recovery and removal checks are timed. The only
 timing exception is at ``tev_top``, where ``rst_n`` enters through the synchronizer
 and is a false path.
 
+The split is made for paths that cross at most one unit between the unit that
+launches them and the unit that captures them: a valid from unit A through the
+combinational ready of unit B back into A, or on to a third unit. Its shares get
+thin past that, and a path through four units has three wires of 0.5 ns. ``make
+budget`` therefore fails, and writes no table, when any path of the block crosses
+more than one unit between launch and capture. A register outside the units counts
+as a unit, and a port of ``tev_top`` as the unit outside the block on its side. It
+counts every path, not only the worst path of each port: after the table, it puts a
+delay of 1000 ns on the net into every receiving pin of a new owner, so that the
+slack at a pin counts the crossings of the path through it with the most of them,
+and it reads the worst path through each receiving port where that count exceeds
+two. Each kind of long path is printed with its start, end, units and the ports at
+each crossing. A handshake whose ready depends on its own valid, on a path longer
+than that, may be listed as an exception in ``syn/budget.tcl`` (PATH RULE) by name,
+units, ready port and reason, and must be named here. None is listed. On the
+netlist of this revision the rule finds 16 kinds of long path:
+
+- L0 admission: ``free_count`` of ``tev_page_alloc`` through ``tev_ctrl``
+  (``trig_wr_valid``) into ``tev_desc_store`` and on to ``close_ready`` of the links
+  and ``desc_rd_ready`` of the builder, and the same from ``trig_wr_ready`` of the
+  descriptor store through ``tev_ctrl`` and back into it.
+- Requests of the recovery controller, which forwards ``req`` to the units and
+  answers ``rcv`` in the same cycle: from ``cmd`` of ``tev_regs`` through
+  ``builder_reset_req`` into the builder and on through ``mem_rd`` and the memory
+  arbiter to ``wr_ready`` of the links or ``mem_rd_ready`` of the builder (three units
+  between), or through ``cmd_ready`` into ``tev_ctrl``; through ``rcv`` back into
+  ``tev_regs`` and on to the window of the injector lanes and their window registers,
+  or to the trigger log and through its ``overflow`` back into ``tev_regs``; and from
+  ``fill_done`` of the page allocator through ``rcv`` and ``counter_clear`` to the
+  trigger log.
+- ``apb_req`` of ``tev_top`` through ``tev_regs`` to the trigger log window and back
+  through ``overflow``.
+- The copy bus: ``link_exp`` of ``tev_ctrl`` through a link (``cur``) and its injector
+  lane (``link_out``) back into the link.
+
+The log entry of ``tev_ctrl`` into ``tev_trig_log``, which missed setup in the
+assembled timing, is not among them: its longest path runs from ``free_count`` of the
+page allocator through ``tev_ctrl`` into the trigger log, one unit between.
+
 Assembled timing
 ~~~~~~~~~~~~~~~~
 
@@ -1529,10 +1575,22 @@ on its own ports.
 
 A model is written with the unit's propagated clock tree, so its clock-to-output
 arcs hold the insertion delay and its setup and hold arcs are measured at the clock
-pin. At the top the clock is propagated and reaches every unit at the edge, with no
-tree of its own, and the clock skew between units is part of the wire allowance. The
-clock tree arcs that the writer adds to the clock pin are used by OpenSTA only with
-ideal clocks, so they do not enter. The writer sets the
+pin. The same run measures the unit's own insertion delay at that corner and writes
+it beside the model (Clock latency budget). At the top every register is clocked at
+the common insertion delay T of 2.0 ns: the clock has a source latency of T, which
+reaches the registers outside the units through the clock net of the top, and the
+clock pin of each routed unit gets a latency of minus its insertion delay, so the pin
+sees the clock at T less the unit's insertion and its registers at T. The fixed
+budget of the ports of ``tev_top`` moves with the source latency, so the outside of
+the block is clocked at T as well. ``make pnr-top`` prints the insertion delay and the
+pin latency of every unit at both corners. The writer also adds clock tree arcs to the
+clock pin, the earliest and latest insertion. OpenSTA applies them only to an ideal
+clock, where it moves the model's arcs back by them as if the unit's registers were
+clocked at the ideal latency. With the propagated clock and a latency on the pin it
+takes the pin latency as the clock arrival and uses the arcs as written, which a
+small case checked: the required time at an input of a model moved with its pin
+latency, its outputs left the pin latency plus the arc, and a register outside the
+units was clocked at T. The writer sets the
 port delays and loads of the unit's SDC aside, so the budget does not enter the
 model, but the driving cell of the inputs stays and sets their slew. The writer has
 three limits, and the first two are worked around:
@@ -1542,7 +1600,9 @@ three limits, and the first two are worked around:
 - A model has one delay per arc, the latest, which would time hold at the next unit
   from the latest clock-to-output. The earliest delay of every output from a
   register and from an input is measured in the same run and written beside the
-  model, and the top sets it as the minimum delay of those arcs.
+  model, and the top sets it as the minimum delay of those arcs. The input delays of
+  the unit's SDC, which refer to the virtual clock of its ports, are removed for this
+  measurement.
 - The setup and hold arcs are single values, taken with the input slew of the
   driving cell in the unit's SDC rather than that of the driver at the top, which
   the wire allowance has to cover.
@@ -1550,16 +1610,71 @@ three limits, and the first two are worked around:
 Every crossing of a path between two units, or between a unit and a register outside
 the units, gets the wire allowance of 0.5 ns as a maximum delay on the last net
 before the receiving pin, with the crossings counted as in ``make budget``. The
-allowance is not applied to hold, since a longer wire would only help it. The block
+allowance is not applied to hold, since a longer wire would only help it. The skew
+allowance between units is a clock uncertainty of 0.30 ns on setup and 0.15 ns on
+hold (Clock latency budget). It applies to every path of the run, which all run
+between two units, a unit and a register outside the units, or a unit and a port of
+``tev_top``, apart from the two flops of each reset synchronizer and the paths inside
+a unit timed from its netlist. The block
 signs off when every unit has a layout and a model, no setup or hold slack is
 negative at the slow or the fast corner, no endpoint is unconstrained, and every
 unit input that another unit drives, and that the unit reads, ends in a check or an
 arc of its model. The
 script prints one row per corner and lists the worst paths with the units they
 cross in ``build/pnr-top``. ``PNR_TOP_SYNTH_UNITS=1`` times the units that have no
-layout from their synthesized netlists, with ideal clocks and without recovery and
-removal checks on standard cells, to see the paths between them, and the check then
-fails all the same.
+layout from their synthesized netlists, clocked at T through the clock net of the top
+and their own clock gates, without parasitics and without recovery and removal checks
+on standard cells, to see the paths between them, and the check then fails all the
+same. It also fails when a routed unit's insertion delay exceeds T.
+
+Clock latency budget
+~~~~~~~~~~~~~~~~~~~~
+
+Every register of the block is to see the clock at one common insertion delay T. The
+clock tree of the block drives the clock pin of each unit T less the unit's own
+insertion delay I after the edge, and the unit's tree adds I. We chose this over a
+block tree that reaches every unit pin at the same time because the units' own trees
+differ by 1.5 ns: the memory arbiter's reaches its registers about 1.8 ns after its
+pin, across a 3,380 um die, the recovery controller's after 0.25 ns. With equal pins,
+every path from the arbiter would start 1.5 ns late into a unit that captures early,
+and every path into it would need 1.5 ns of minimum delay for hold, which is what
+filled its input chains with hold repair cells (README, Known issues).
+
+- T is 2.0 ns at both corners (``syn/top_timing.sh``), at least the largest
+  insertion delay of a unit, since a branch of the block tree cannot be shorter than
+  nothing. Only the differences between units enter the timing between them, and
+  the ports of ``tev_top`` move with T. ``make pnr-top`` fails on a unit whose
+  insertion delay exceeds it.
+- The layout of a unit assumes its insertion delay, ``PNR_CLOCK_LATENCY_<unit>`` in
+  ``syn/pnr.mk``, for the virtual clock of its ports (Port budget). The assembled
+  timing uses the insertion delay measured on the routed tree instead, and
+  ``syn/pnr_report.sh`` gives both and names the units where they differ by more than
+  0.15 ns, as a note rather than a failure: such a unit met its ports against a
+  clock that its tree does not deliver, and the assembled timing shows what that
+  costs.
+- The insertion delay of a unit is measured at each corner on the routed database
+  and parasitics (``syn/unit_models.tcl``): the rising clock arrival at the clock pins
+  of its registers and macros, clock gates left out, and the middle of the earliest
+  and the latest of them, written with the mean and the extremes in
+  ``build/pnr-top/models/UNIT_CORNER.lib.clock``. We took the middle rather than the
+  mean because any register of a unit can launch or capture a path between units,
+  and the middle leaves every one within half the unit's skew of T, the least that
+  one number can. The mean is pulled towards the many registers at the leaves, away
+  from a few early sinks such as the macro of the injector lane (0.347 ns against a
+  middle of 0.315 ns). The models hold the tree of every register, so the spread
+  within a unit is timed as it is, and the number only places the unit's tree as a
+  whole against T.
+- The skew allowance between units is 0.30 ns on setup and 0.15 ns on hold, as a
+  clock uncertainty. It covers what the pin latency does not: the skew that the
+  block tree leaves between unit pins (about 0.1 ns, as much as the routed unit trees
+  leave between their own registers: 0.07 ns in the injector lane and 0.14 ns in the
+  readout interface), the insertion delays at the fast corner, which the block tree
+  will not track exactly, since the pin latency uses each unit's delay at each
+  corner but one tree serves both (0.1 ns, allowing a 6 % difference on branches
+  that differ by up to 1.6 ns), and variation along the block tree (0.1 ns, 5 % of
+  T). Hold is critical at the fast corner, where the routed trees take 0.43 to 0.47
+  of their delay at the slow corner, so half of the setup allowance covers it. The wire allowance
+  stays 0.5 ns on setup alone and no longer holds the skew.
 
 Layout per unit
 ~~~~~~~~~~~~~~~
