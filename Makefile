@@ -29,7 +29,8 @@ help:
 	@echo "mut/run.sh [-f TABLE] [-j JOBS] [-e EVERY] [-p] [ID...]  runs mutants on copies"
 	@echo "make synth       ORFS synthesis of TOP with syn/config.mk, in $(BUILD)/syn"
 	@echo "make sta         OpenROAD timing at the slow and fast corners on the netlist of make synth"
-	@echo "make budget      port delays of every unit of make pnr from the make synth netlist, into syn/port_budget.txt"
+	@echo "make budget      port delays of every unit of make pnr from the make synth netlist, into syn/port_budget.txt;"
+	@echo "                 fails on a path through more than one unit between launch and capture"
 	@echo "make gls         gate-level reset test (Icarus), cell test (both) and two top-level tests (Verilator) on the make synth netlist"
 	@echo "make pnr         ORFS layout of every unit (UNIT="name ..." picks one or more) with syn/pnr.mk, in $(BUILD)/pnr/UNIT"
 	@echo "make pnr-top     timing of tev_top at both corners from models of the units in PNR_TOP_DIR (default $(BUILD)/pnr), in $(BUILD)/pnr-top"
@@ -134,7 +135,9 @@ sta:
 
 # Port budget of the units that make pnr lays out, from the timing of the netlist of
 # make synth. The table is committed, so make pnr runs without it. BUDGET_DIR holds
-# the log and the rows.
+# the log and the rows. It fails, and leaves the table as it is, when a path crosses
+# more than one unit between the unit that launches it and the unit that captures it
+# and is not a listed handshake (syn/budget.tcl, PATH RULE).
 BUDGET_DIR ?= $(abspath $(BUILD))/budget
 budget:
 	@test -s "$(SYNTH_NETLIST)" || { echo "budget: no netlist, run make synth first"; exit 1; }

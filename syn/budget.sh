@@ -43,6 +43,7 @@ STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist DESIGN_NAME=tev_top \
   SDC_FILE=$repo/syn/constraint.sdc BUDGET_UNITS=$units BUDGET_WIRE=$wire \
   BUDGET_OUT=$out/port_budget.rows BUDGET_PORTS=$out/unit_ports.txt \
   openroad -no_init -no_splash -exit "$repo/syn/budget.tcl" >"$out/budget.log" 2>&1 || {
+  grep -E '^budget: [0-9]+ ports on paths of|^budget:   [a-z_]+ [a-z_]+ (input|output): ' "$out/budget.log" || true
   if grep -q 'budget: path rule: .* kinds of path cross' "$out/budget.log"; then
     grep '^budget: path rule' "$out/budget.log"
     echo "budget: FAILED, a path crosses more than one unit between the unit that launches it"
@@ -54,6 +55,7 @@ STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist DESIGN_NAME=tev_top \
   fi
   exit 1
 }
+grep -E '^budget: [0-9]+ ports on paths of|^budget:   [a-z_]+ [a-z_]+ (input|output): ' "$out/budget.log" || true
 grep '^budget: path rule' "$out/budget.log"
 for unit in $units; do
   grep -q "^$unit " "$out/port_budget.rows" || { echo "budget: no port of $unit was timed"; exit 1; }
