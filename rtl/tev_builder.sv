@@ -54,6 +54,11 @@ module tev_builder #(
   // The reset waits for a running discard, cuts the readout in progress and returns
   // its pages, then drops what was fetched ahead and ends. Nothing here waits for
   // the readout interface, which closes the cut fragment on its own.
+  // The request comes combinationally from the command register through the recovery
+  // controller, so it is registered before any use and the reset starts a cycle later.
+  // reset_active rises with the registered request, still in the cycle after the
+  // request as the recovery controller expects.
+  logic reset_req_q;
   logic reset_active_q;
   logic out_abort_q;
   logic reset_hold;
@@ -64,17 +69,19 @@ module tev_builder #(
   logic next_busy;
   logic mem_busy;
 
-  assign reset_hold = reset_req || reset_active_q;
+  assign reset_hold = reset_req_q || reset_active_q;
   assign reset_done = reset_active_q && fetch_idle && lines_done && pack_idle && !next_busy &&
       !mem_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      reset_req_q    <= 1'b0;
       reset_active_q <= 1'b0;
       out_abort_q    <= 1'b0;
     end else begin
-      out_abort_q <= reset_req;
-      if (reset_req) begin
+      reset_req_q <= reset_req;
+      out_abort_q <= reset_req_q;
+      if (reset_req_q) begin
         reset_active_q <= 1'b1;
       end else if (reset_done) begin
         reset_active_q <= 1'b0;
@@ -82,7 +89,7 @@ module tev_builder #(
     end
   end
 
-  assign reset_active = reset_active_q;
+  assign reset_active = reset_hold;
   assign out_abort    = out_abort_q;
 
   // EVENT FETCH
@@ -443,6 +450,13 @@ module tev_builder #(
 
   assert property (out_valid && !out_ready |=> out_abort || (out_valid && $stable(out_word)))
   else $error("tev_builder: word dropped or changed before it was accepted");
+
+  // request acts from the next cycle only
+  assert property (reset_req |-> !reset_hold)
+  else $error("tev_builder: builder reset requested while one runs");
+
+  assert property (reset_req |=> reset_active && reset_hold)
+  else $error("tev_builder: reset_active not raised in the cycle after the request");
 
   assert property (reset_active_q |-> !out_valid)
   else $error("tev_builder: word offered during a builder reset");

@@ -266,6 +266,7 @@ module tb_builder
   bit util_started;
   longint reset_end_cycle;
   longint reset_req_cycle;
+  bit reset_req_last;  // request at the last rising edge, which the builder acts on now
   int reset_pages;  // pages of the events in the builder at the reset
   bit reset_active_seen;
   longint reset_longest;
@@ -552,6 +553,7 @@ module tb_builder
     pending_next = 0;
     pending_mem = 0;
     reset_active_seen = 1'b0;
+    reset_req_last = 1'b0;
   endfunction
 
   // MODEL RESET (rst_n)
@@ -713,8 +715,9 @@ module tb_builder
       end
     end
 
-    // builder reset marks the events it can touch
-    if (reset_req) begin
+    // builder reset marks the events it can touch, from the cycle after the request
+    if (reset_req) reset_req_cycle = cycle;
+    if (reset_req_last) begin
       reset_pages = 0;
       for (int slot = 0; slot < slot_count; slot++) begin
         if (slot_event[slot] >= 0 && ev_state[slot_event[slot]] == EvTaken) begin
@@ -724,8 +727,8 @@ module tb_builder
       end
       // the readout in progress is cut, its fragment closed by the readout interface
       builder_eofs = readouts_taken;
-      reset_req_cycle = cycle;
     end
+    reset_req_last = reset_req;
 
     // acknowledges
     if (ack_valid) begin
