@@ -955,7 +955,17 @@ data its close line, whose length gives the pages of the chain
 (``ceil((len + 4) / 128)``). It then returns each page after reading its next pointer,
 without reading payload. The close-line read is the only memory read of a discard.
 
-A builder reset acts on all stages in its first cycle:
+The builder registers its reset request before any use. The request leaves the
+command register through the recovery controller without a flop, and through the
+hold of the event fetch stage it reached ``mem_rd_valid``, the bank arbiters and the
+ready of the links, so the path crossed three units between the register file and a
+link. ``reset_active`` is the OR of the registered request and the reset flop, so it
+still rises in the cycle after the request, as the recovery controller expects, and
+it falls one cycle later than it would with the request used at once. No output of
+the builder depends on ``reset_req`` in its own cycle. The register costs one flop.
+
+In the cycle after the request the event fetch stage and the packer start nothing
+new. From the next cycle the reset acts on all stages:
 
 * the packer withdraws the word it offers and empties the read-data FIFO as lines
   arrive;
@@ -992,7 +1002,9 @@ next-pointer read. A section of ``n`` pages therefore takes at most
 the four record reads of a discard (at most eight cycles each), a burst already
 offered (four lines that can each wait 13 cycles at a bank, plus four cycles of read
 latency), the close-line reads of a preparation already issued, the link steps of
-both walks and the acknowledge. With the close line a section of the 4 KiB cap takes
+both walks and the acknowledge. They also cover the cycle of the request register,
+in which ``STATUS.BUILDER_RESET_ACTIVE`` is already high and the stages only stop
+starting new work. With the close line a section of the 4 KiB cap takes
 17 pages, so ``P`` in the bound of the specification is at most 2 x 12 x 17 = 408 and
 a builder reset takes at most 200 + 20 x 408 = 8,360 cycles, against 7,880 with 16
 pages a section.
@@ -1000,7 +1012,7 @@ pages a section.
 The tests ``builder_reset_stall_ready`` and ``builder_reset_stall_pause`` give every
 port its slowest grant (12 cycles at the next table and at the memory, four at the
 descriptor store) and cut a readout of about 180 pages with a discard of the same
-size running. The longest reset we saw was 4,227 cycles (``builder_reset_stall_pause``,
+size running. The longest reset we saw was 4,251 cycles (``builder_reset_stall_pause``,
 at the read latency of four), against bounds near 7,100 for the pages of those events.
 
 Flops
