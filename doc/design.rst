@@ -1529,14 +1529,24 @@ We split the slack as follows:
 
 The times of the split are those of registers that see the clock at the block's
 common insertion delay (Clock latency budget). A unit laid out alone times its ports
-against a virtual clock ``port_clk`` whose source latency is the unit's own insertion
-delay, ``PNR_CLOCK_LATENCY_<unit>`` in ``syn/pnr.mk``, and its own clock, ideal until
+against virtual clocks whose source latency is the unit's own insertion delay,
+``PNR_CLOCK_LATENCY_<unit>`` in ``syn/pnr.mk``, and its own clock, ideal until
 clock-tree synthesis, carries the same latency (``syn/constraint.sdc``). So a port
 delay of the table counts from the moment the unit's registers are clocked, and the
 insertion delay of a tree is no longer part of the budget. The split used to place
 every crossing of a path between two registers 0.5 ns later, for a unit tree that
 layout added to the launching register and gave back at the capturing one. The
-virtual clock replaces that shift.
+virtual clocks replace that shift.
+
+The insertion delay of a tree at the fast corner is about half of that at the slow
+corner, and a latency cannot be set per corner. The inputs therefore refer to a
+clock ``input_clk`` whose late latency is the slow figure and whose early latency
+is the fast one, and the outputs to a clock ``output_clk`` with the two the other way
+round. A launch takes the late latency for setup and the early one for hold, and a
+capture the opposite, so setup at the slow corner and hold at the fast corner each
+see the insertion delay of their own corner. The other two checks are then off by
+the difference, setup at the fast corner and hold at the slow corner, which have
+more than a nanosecond of slack in every unit.
 
 We first used a split in proportion to logic delay alone. It gave a port driven
 straight from a register about 0.5 ns, and an input that feeds a register directly
@@ -1570,13 +1580,13 @@ the worst path of a port still exceeds the period afterwards.
        12.5 ns less the earliest required time plus 0.5 ns
      - the receiving segments of the path and the wire
    * - input, minimum
-     - 0.5 ns after the virtual clock
-     - a flop of a neighbouring unit beside the port, clocked with the unit's own
-       registers, with its clock-to-output
+     - 0.1 ns after the virtual clock
+     - an output of a neighbouring unit, which changes no earlier than 0.2 ns after
+       its own registers are clocked, less 0.1 ns of skew between units
    * - output, minimum
-     - -0.5 ns after the virtual clock
-     - a flop of a neighbouring unit beside the port, clocked up to 0.5 ns after the
-       unit's own registers
+     - -0.2 ns after the virtual clock
+     - the same from the sending side, so that a neighbour clocked up to 0.1 ns
+       later still sees its hold met
    * - input drive, output load
      - ``sg13g2_buf_4``, 20 fF
      - the repeater that drives or receives the wire between units
@@ -1690,11 +1700,11 @@ three limits, and the first two are worked around:
   the wire allowance has to cover.
 
 Every crossing of a path between two units, or between a unit and a register outside
-the units, gets the wire allowance of 0.5 ns as a maximum delay on the last net
+the units, gets the wire allowance of 0.4 ns as a maximum delay on the last net
 before the receiving pin, with the crossings counted as in ``make budget``. The
 allowance is not applied to hold, since a longer wire would only help it. The skew
-allowance between units is a clock uncertainty of 0.30 ns on setup and 0.15 ns on
-hold (Clock latency budget). It applies to every path of the run, which all run
+allowance between units is a clock uncertainty of 0.1 ns on setup and on hold
+(Clock latency budget), so a crossing gets the 0.5 ns of the port budget in all. It applies to every path of the run, which all run
 between two units, a unit and a register outside the units, or a unit and a port of
 ``tev_top``, apart from the two flops of each reset synchronizer and the paths inside
 a unit timed from its netlist. The block
@@ -1746,17 +1756,15 @@ filled its input chains with hold repair cells (README, Known issues).
   middle of 0.315 ns). The models hold the tree of every register, so the spread
   within a unit is timed as it is, and the number only places the unit's tree as a
   whole against T.
-- The skew allowance between units is 0.30 ns on setup and 0.15 ns on hold, as a
-  clock uncertainty. It covers what the pin latency does not: the skew that the
-  block tree leaves between unit pins (about 0.1 ns, as much as the routed unit trees
-  leave between their own registers: 0.07 ns in the injector lane and 0.14 ns in the
-  readout interface), the insertion delays at the fast corner, which the block tree
-  will not track exactly, since the pin latency uses each unit's delay at each
-  corner but one tree serves both (0.1 ns, allowing a 6 % difference on branches
-  that differ by up to 1.6 ns), and variation along the block tree (0.1 ns, 5 % of
-  T). Hold is critical at the fast corner, where the routed trees take 0.43 to 0.47
-  of their delay at the slow corner, so half of the setup allowance covers it. The wire allowance
-  stays 0.5 ns on setup alone and no longer holds the skew.
+- The skew allowance between units is 0.1 ns on setup and on hold, as a clock
+  uncertainty. It is what the unit constraints leave for the block tree. On setup
+  the port budget gives every crossing 0.5 ns, which ``make pnr-top`` takes as 0.4 ns
+  of wire and 0.1 ns of skew. On hold a unit's outputs change no earlier than 0.2 ns
+  after its own clock and its inputs are taken to change no earlier than 0.1 ns
+  after it (``syn/constraint.sdc``). A block tree that leaves more skew between unit
+  pins than 0.1 ns, for example because one tree serves both corners while the unit
+  trees at the fast corner take 0.43 to 0.54 of their delay at the slow one, needs
+  a larger allowance and so tighter unit constraints.
 
 Layout per unit
 ~~~~~~~~~~~~~~~

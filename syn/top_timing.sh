@@ -20,11 +20,13 @@ platform=${FLOW_HOME:?FLOW_HOME not set}/platforms/ihp-sg13g2
 sram=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref/sg13g2_sram
 units=${TOP_UNITS:?TOP_UNITS not set}
 debug=${PNR_TOP_SYNTH_UNITS:-0}
-wire=0.5
-# Common clock insertion delay of the block in ns, at least the largest insertion
-# delay of a unit, and the skew allowance between units on setup and on hold
-# (doc/design.rst, Clock latency budget).
-target=${PNR_TOP_CLOCK_TARGET:-2.0} skew_setup=0.30 skew_hold=0.15
+# The 0.5 ns that the port budget leaves at each crossing holds 0.4 ns of wire and
+# 0.1 ns of clock skew between units. The common clock insertion delay of the block
+# is at least the largest insertion delay of a unit, and the skew allowance on hold
+# is the 0.1 ns between the minimum delays of outputs and inputs in the unit
+# constraints (doc/design.rst, Clock latency budget).
+wire=0.4
+target=${PNR_TOP_CLOCK_TARGET:-2.0} skew_setup=0.10 skew_hold=0.10
 [[ -s $netlist ]] || { echo "pnr-top: no netlist $netlist"; exit 1; }
 mkdir -p "$out/models"
 
