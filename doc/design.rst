@@ -1539,14 +1539,16 @@ layout added to the launching register and gave back at the capturing one. The
 virtual clocks replace that shift.
 
 The insertion delay of a tree at the fast corner is about half of that at the slow
-corner, and a latency cannot be set per corner. The inputs therefore refer to a
-clock ``input_clk`` whose late latency is the slow figure and whose early latency
-is the fast one, and the outputs to a clock ``output_clk`` with the two the other way
-round. A launch takes the late latency for setup and the early one for hold, and a
-capture the opposite, so setup at the slow corner and hold at the fast corner each
-see the insertion delay of their own corner. The other two checks are then off by
-the difference, setup at the fast corner and hold at the slow corner, which have
-more than a nanosecond of slack in every unit.
+corner, and a latency cannot be set per corner. The inputs refer to a clock
+``input_clk`` at the slow figure. The fast figure would have placed every input
+change at the slow corner that much before the unit's registers are clocked, and
+hold repair would have put delay cells on every input chain again. The outputs refer
+to a clock ``output_clk`` whose early latency is the slow figure and whose late
+latency is the fast one, so that a capture there sees the slow figure for setup and
+the fast one for hold. Setup at the slow corner and hold at the fast corner of the
+outputs are then timed at the delay of their own corner. The inputs are optimistic
+for hold at the fast corner by the difference of the two figures, which the
+assembled timing checks with the measured delays of both sides.
 
 We first used a split in proportion to logic delay alone. It gave a port driven
 straight from a register about 0.5 ns, and an input that feeds a register directly

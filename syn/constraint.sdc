@@ -29,11 +29,13 @@ if { $::env(DESIGN_NAME) eq "tev_top" } {
 # unit's own insertion delay. A unit laid out alone therefore times its ports against
 # virtual clocks at its own insertion delay, UNIT_CLOCK_LATENCY from syn/pnr.mk, so
 # that its neighbours count as clocked together with its registers. The insertion
-# delay differs between the corners, and a latency cannot be set per corner, so the
-# slow figure is given as the late latency of the launching clock and the early one
-# of the capturing clock, and the fast figure the other way round. Setup at the slow
-# corner and hold at the fast corner then see their own figure. Until clock-tree
-# synthesis the unit's clock is ideal at the slow figure.
+# delay at the fast corner is about half of that at the slow corner, and a latency
+# cannot be set per corner. The inputs take the slow figure, since the fast one would
+# ask for hold delay on every input at the slow corner, where the unit's registers are
+# clocked that much later. The outputs take the slow figure as the early latency and
+# the fast one as the late latency, so their setup at the slow corner and their hold
+# at the fast corner see the delay of their own corner. Until clock-tree synthesis the
+# unit's clock is ideal at the slow figure.
 #
 # For hold, a register of a neighbouring unit sees the clock within 0.1 ns of the
 # unit's own registers (the skew allowance of make pnr-top). Outputs change no
@@ -52,8 +54,7 @@ if { $::env(DESIGN_NAME) ne "tev_top" } {
   }
   create_clock -name input_clk -period $clk_period
   create_clock -name output_clk -period $clk_period
-  set_clock_latency -source -max $latency_slow [get_clocks input_clk]
-  set_clock_latency -source -min $latency_fast [get_clocks input_clk]
+  set_clock_latency -source $latency_slow [get_clocks input_clk]
   set_clock_latency -source -min $latency_slow [get_clocks output_clk]
   set_clock_latency -source -max $latency_fast [get_clocks output_clk]
   set_clock_latency $latency_slow [get_clocks clk]
