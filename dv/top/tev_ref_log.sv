@@ -2,8 +2,14 @@
 
 // Reference model of the trigger-message log: entries, write queue, ring, drops and
 // the first violation. The main model reports every processed message and every
-// violation in the cycle in which the design makes its entry, and this model takes
-// the LOG_ROW_LO reads that take the ring RAM from the APB bus in the same cycle.
+// violation in the cycle in which the design makes its entry. The log takes each entry
+// in the cycle after it is made, together with the STATUS.HALTED and the counter clear
+// of the cycle in which it was made, so the freeze of an entry is judged from the halt
+// around its own cycle and a counter clear reaches the log one cycle after the main
+// model's. The LOG_ROW_LO reads that take the ring RAM are taken from the APB bus in
+// their first access cycle, which is not delayed. Every transfer is recorded with the
+// value that the model holds for it in its first access cycle A1, and with exact_reads
+// set a read of the log window or of IRQ_STATUS.LOG_OVERFLOW is checked against it.
 module tev_ref_log
   import tev_pkg::*;
   import tev_tb_pkg::*;
@@ -106,12 +112,14 @@ module tev_ref_log
     int           dropped_full_before;
     int           drops_before;
     int           clears;
+    int           main_clears;
     bit           busy;
     busy_causes_t causes_low;
     busy_causes_t causes_high;
   } ring_step_t;
   ring_step_t history[$];
-  int clears;  // counter clears since reset
+  int clears;  // counter clears at the log since reset
+  int main_clears;  // counter clears of the main model, one cycle ahead of the log's
 
   // ERRORS FOUND WHILE FOLLOWING THE DESIGN
   int errors;
@@ -135,7 +143,12 @@ module tev_ref_log
 
   // WRITE QUEUE AND FREEZE
   int queue[$];
-  bit halted_before[2];  // STATUS.HALTED one and two cycles back
+  // The model's halt after each of the last three cycles; between two cycles of the
+  // model, STATUS.HALTED of the present cycle, the one before and the one before that.
+  // The log is frozen in a cycle if STATUS.HALTED was high in the two cycles before it.
+  bit halted_before[3];
+  int arriving_next;  // entry made in this cycle, which arrives at the log in the next
+  bit clear_pending;  // a counter clear given in this cycle, which the log takes in the next
   int reads;  // LOG_ROW_LO reads that took the RAM
   bit access_seen;
   bit overflow_now;  // a drop in this cycle wins over a W1C
@@ -148,6 +161,130 @@ module tev_ref_log
   function automatic bit row_read_start();
     return apb_req.psel && apb_req.penable && !apb_req.pwrite && !access_seen &&
         apb_req.paddr >= RowBase && apb_req.paddr < RowEnd && apb_req.paddr[2:0] == 3'b000;
+  endfunction
+
+  // TRANSFERS AGAINST THE MODEL, CYCLE BY CYCLE
+  // Every APB transfer is recorded in its first access cycle A1 with the value that the
+  // model holds for a read of the log window or of IRQ_STATUS in that cycle: the log
+  // takes a window access in A1 and answers from what it holds in A1, and IRQ_STATUS
+  // reads the value held in A1. A change that an entry or a clear makes at the log in
+  // cycle m is held from m + 1. With exact_reads set, PRDATA at PREADY is compared with
+  // the value under its mask.
+  localparam int unsigned TransfersKept = 256;
+  typedef struct {
+    longint      a1;
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] wdata;
+    logic [31:0] expected;
+    logic [31:0] mask;  // bits the model predicts, zero for a transfer it does not check
+    logic [31:0] prdata;
+    bit          done;
+  } transfer_t;
+  transfer_t transfers[$];
+  int transfer_count;  // transfers recorded since the start
+  bit exact_reads;
+  int exact_checked;  // reads compared under a non-zero mask
+  int exact_errors;
+  logic [31:0] latched_high;  // bits 63:32 of the row of the last LOG_ROW_LO read
+  bit latched_known;
+
+  function automatic logic [31:0] first_word(logic [15:0] addr, output logic [31:0] mask);
+    logic [63:0] row;
+    mask = first_valid ? '1 : '0;
+    if (!first_valid) begin
+      // the registers are empty, and VALID reads zero
+      mask = addr == 16'h2810 ? 32'h8000_0000 : '0;
+      return '0;
+    end
+    case (addr)
+      16'h2810: return {1'b1, 19'h0, first.cluster, 1'b0, first.kind, first.code};
+      16'h2814: return 32'(first.evt);
+      16'h2818: return 32'(first.bc);
+      16'h281C: return first.orbit;
+      16'h2820, 16'h2824, 16'h2828, 16'h282C:
+      return 32'(first.classes >> (32 * ((addr - 16'h2820) / 4)));
+      16'h2830: return 32'(21'(first.run_cycles));
+      default: begin
+        mask = '0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  function automatic void predict(ref transfer_t transfer);
+    int row;
+    int index;
+    logic [63:0] bits;
+    transfer.expected = '0;
+    transfer.mask = '0;
+    if (transfer.write || transfer.addr[1:0] != 2'b00) return;
+    if (transfer.addr == RegIrqStatus) begin
+      transfer.expected = 32'(overflow_irq) << 6;
+      transfer.mask = 32'h40;
+    end else if (transfer.addr >= RowBase && transfer.addr < RowEnd) begin
+      row = int'(transfer.addr - RowBase) / 8;
+      if (!transfer.addr[2]) begin
+        index = entry_at_row(row);
+        latched_known = index >= 0;
+        if (index >= 0) begin
+          bits = row_bits(entries[index], 21'(entries[index].run_cycles));
+          transfer.expected = bits[31:0];
+          transfer.mask = '1;
+          latched_high = bits[63:32];
+        end
+      end else begin
+        transfer.expected = latched_high;
+        transfer.mask = latched_known ? '1 : '0;
+      end
+    end else if (transfer.addr == 16'h2800) begin
+      transfer.expected = log_status();
+      transfer.mask = '1;
+    end else if (transfer.addr == 16'h2804) begin
+      transfer.expected = 32'(drops);
+      transfer.mask = '1;
+    end else if (transfer.addr >= 16'h2810 && transfer.addr <= 16'h2830) begin
+      transfer.expected = first_word(transfer.addr, transfer.mask);
+    end
+  endfunction
+
+  task automatic transfer_begin();
+    transfer_t transfer;
+    if (!(apb_req.psel && apb_req.penable && !access_seen)) return;
+    transfer.a1 = tb_top.u_model.cycle;
+    transfer.write = apb_req.pwrite;
+    transfer.addr = apb_req.paddr;
+    transfer.wdata = apb_req.pwdata;
+    transfer.prdata = '0;
+    transfer.done = 0;
+    predict(transfer);
+    transfers.push_back(transfer);
+    transfer_count++;
+    if (transfers.size() > TransfersKept) void'(transfers.pop_front());
+  endtask
+
+  task automatic transfer_end();
+    int last;
+    if (!(apb_req.psel && apb_req.penable && apb_rsp.pready) || transfers.size() == 0) return;
+    last = transfers.size() - 1;
+    if (transfers[last].done) return;
+    transfers[last].done = 1;
+    transfers[last].prdata = apb_rsp.prdata;
+    if (transfers[last].write || transfers[last].mask == 0 || apb_rsp.pslverr) return;
+    exact_checked++;
+    if (exact_reads &&
+        (apb_rsp.prdata & transfers[last].mask) !== (transfers[last].expected & transfers[last].mask)) begin
+      exact_errors++;
+      error($sformatf(
+            "read of %04h with A1 in model cycle %0d: %08h, the model holds %08h under mask %08h",
+            transfers[last].addr, transfers[last].a1, apb_rsp.prdata, transfers[last].expected,
+            transfers[last].mask));
+    end
+  endtask
+
+  // The last transfer recorded, and whether it matched the model
+  function automatic transfer_t last_transfer();
+    return transfers[transfers.size()-1];
   endfunction
 
   // MODEL HOOKS
@@ -293,18 +430,32 @@ module tev_ref_log
     end
   endtask
 
+  // The counter clear as the main model gives it, at the end of the cycle in which the
+  // counters clear. The log takes it at the end of the next cycle.
   task automatic clear();
+    clear_pending = 1;
+    main_clears++;
+  endtask
+
+  task automatic clear_now();
     drops = 0;
     overflow = 0;
     first_valid = 0;
     clears++;
   endtask
 
+  // Whether the log is frozen in the present cycle, between two cycles of the model or
+  // at the start of cycle_end
+  function automatic bit frozen_now();
+    return halted_before[1] && halted_before[2];
+  endfunction
+
   function automatic bit halting(logic [3:0] code);
     return code != 4'h0 && tb_top.u_model.halt_mask[code];
   endfunction
 
-  // One entry a cycle: the message, else the timeout that the rotation gives
+  // One entry a cycle: the message, else the timeout that the rotation gives. The log
+  // takes the entry made in the cycle before.
   task automatic cycle_end();
     entry_t entry;
     bit     made;
@@ -314,6 +465,10 @@ module tev_ref_log
     int     choices      [$];
     int     ready;
     bit     member;
+    int     arriving;
+    // a transfer whose first access cycle is this one sees the log as it is held in
+    // this cycle
+    transfer_begin();
     made = 0;
     if (message_open) begin
       entry = message_entry;
@@ -352,27 +507,39 @@ module tev_ref_log
     // CTRL.RUN_EN as the register holds it in this cycle
     if (tb_top.u_model.held_now.run_en) run_count++;
     if (made) begin
+      // it arrives in the next cycle, which is frozen if STATUS.HALTED was high in this
+      // cycle and the one before
       entry.frozen = halted_before[1] && halted_before[0];
-      if (entry.code != 4'h0 && !first_valid) begin
-        first_valid = 1;
-        first = entry;
-        first_index = entries.size();
-      end
       entries.push_back(entry);
     end
     track_halt(made, entry);
+    halted_before[2] = halted_before[1];
     halted_before[1] = halted_before[0];
     halted_before[0] = tb_top.u_model.halted;
 
+    // the entry made in the cycle before arrives
+    arriving = arriving_next;
+    arriving_next = made ? entries.size() - 1 : -1;
+    if (arriving >= 0 && entries[arriving].code != 4'h0 && !first_valid) begin
+      first_valid = 1;
+      first = entries[arriving];
+      first_index = arriving;
+    end
     read = row_read_start();
     if (read) reads++;
     drops_before = dropped_full;
-    note_step(read, made ? entries.size() - 1 : -1);
-    ring_cycle(read, made ? entries.size() - 1 : -1);
+    note_step(read, arriving);
+    ring_cycle(read, arriving);
     overflow_now = dropped_full != drops_before;
     if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
         apb_req.paddr == RegIrqStatus && apb_req.pwdata[6] && !overflow_now)
       overflow_irq = 0;
+    // the counter clear given in the cycle before, after the entry that arrives with it
+    if (clear_pending) begin
+      clear_now();
+      clear_pending = 0;
+    end
+    transfer_end();
     access_seen = apb_req.psel && apb_req.penable && !apb_rsp.pready;
   endtask
 
@@ -409,6 +576,7 @@ module tev_ref_log
     step.dropped_full_before = dropped_full;
     step.drops_before = drops;
     step.clears = clears;
+    step.main_clears = main_clears;
     step.busy = tb_top.u_model.busy;
     step.causes_low = tb_top.u_model.causes_low;
     step.causes_high = tb_top.u_model.causes_high;
@@ -599,9 +767,10 @@ module tev_ref_log
         if (replay_from < 0) replay_from = step;
       end
     end
-    if (history.size() > 1) begin
+    if (history.size() > 2) begin
       halted_before[0] = history[history.size()-1].halted;
       halted_before[1] = history[history.size()-2].halted;
+      halted_before[2] = history[history.size()-3].halted;
     end
 
     // ring writes from the first entry whose freeze changed
@@ -645,7 +814,7 @@ module tev_ref_log
               history[step].busy,
               history[step].cycle
               ));
-      if (clears == history[step].clears) begin
+      if (main_clears == history[step].main_clears) begin
         tb_top.u_model.dt_low[BUSY_HALT] += longint'(halt_cause) - longint'(history[step].causes_low[BUSY_HALT]);
         tb_top.u_model.dt_high[BUSY_HALT] += longint'(halt_cause) - longint'(history[step].causes_high[BUSY_HALT]);
         tb_top.u_model.dt_low[NumBusyCauses] += longint'(low) - longint'(|history[step].causes_low);
@@ -723,10 +892,11 @@ module tev_ref_log
     return written.size();
   endfunction
 
+  // LOG_STATUS as the log holds it in the present cycle
   function automatic logic [31:0] log_status();
     int count;
     count = written.size();
-    return {6'h0, tb_top.u_model.halted, overflow, 16'(count / Rows), 8'(count % Rows)};
+    return {6'h0, frozen_now(), overflow, 16'(count / Rows), 8'(count % Rows)};
   endfunction
 
   function automatic logic [63:0] row_bits(entry_t entry, logic [20:0] stamp);
@@ -746,7 +916,11 @@ module tev_ref_log
     if (!rst_n) begin
       entries.delete();
       written.delete();
-      halted_before = '{0, 0};
+      halted_before = '{0, 0, 0};
+      arriving_next = -1;
+      clear_pending = 0;
+      latched_high = '0;
+      latched_known = 1;
       queue.delete();
       timeouts.delete();
       message_open = 0;
@@ -766,7 +940,7 @@ module tev_ref_log
       access_seen = 0;
       overflow_irq = 0;
       window_active = 0;
-      clear();
+      clear_now();
     end else begin
       // window accesses: cycles from the first access phase cycle to PREADY
       if (apb_req.psel && apb_req.penable &&
@@ -800,6 +974,16 @@ module tev_ref_log
     open_order = 0;
     open_slots = '0;
     clears = 0;
+    main_clears = 0;
+    arriving_next = -1;
+    clear_pending = 0;
+    halted_before = '{0, 0, 0};
+    latched_high = '0;
+    latched_known = 1;
+    exact_reads = 0;
+    transfer_count = 0;
+    exact_checked = 0;
+    exact_errors = 0;
     rotation_restart();
     halt_fall = -1;
     halt_by_timeout = 0;
