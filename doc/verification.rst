@@ -239,6 +239,45 @@ reset or from cycle A + 6 of the last run clear (``top_log_run_clear``). The
 specification fixes the cycle of every entry, and with the rotation that of every
 timeout entry too, so the stamp has no range.
 
+The log takes each entry in the cycle after it is made, and ``STATUS.HALTED`` and the
+counter clear one cycle late as well (Trigger-message log, Writing). The log model
+makes an entry, with its stamp and its freeze, in the cycle in which the design makes
+it, and hands it to the write queue, the drops and the first violation in the next
+cycle, after which it takes the counter clear that the main model gave in the cycle
+before. ``LOG_ROW_LO`` reads take the RAM in their A1, which is not delayed. The model
+records every APB transfer in its A1 with the value it holds there for the log window
+and ``IRQ_STATUS.LOG_OVERFLOW``, and with ``exact_reads`` set, as in the
+``top_log_cycle_*`` tests, every such read is compared with that value, not only once
+the traffic has stopped. These tests put a message in every cycle around the edge under
+test (decisions for no event, kind 5 where the run is to halt) and the transfers at
+planned cycles, back to back where the edge needs it, and check the model's own
+accounting at each edge against the text of the specification:
+
+* ``top_log_cycle_reads_1`` and ``_2`` read rows from six behind ``WRITE_PTR`` to two
+  ahead of it, ``LOG_ROW_HI``, ``LOG_STATUS``, ``LOG_DROPS``, ``IRQ_STATUS`` and
+  ``FV_EVT`` in chains of one to four, with gaps of zero to three cycles, while an entry
+  arrives in every cycle, so each row read shows which entries were written before its
+  cycle and which were dropped;
+* ``top_log_cycle_halt`` reads ``LOG_STATUS.FROZEN`` with A1 one cycle before to three
+  cycles after ``STATUS.HALTED`` rises, and four cycles before and two after (back to
+  back, the closest the APB allows) the A1 of the halt clear, and checks that the two
+  entries after the halting one are written and the next one frozen out, and that
+  the entry made in the last cycle of the halt is frozen out and the next one written;
+* ``top_log_cycle_clear`` gives ``CMD.COUNTER_CLEAR`` around single violations made in
+  A to A + 3, patterns of violations and entries without violation from A - 1 on, a
+  stream of frozen-out entries and single drops with the queue full in A - 4, A + 2
+  (the entry that arrives with the clear) and A + 3, and reads the first-violation
+  registers, ``LOG_DROPS``, ``LOG_STATUS.OVERFLOW`` and ``IRQ_STATUS.LOG_OVERFLOW``
+  from A + 2 on;
+* ``top_log_cycle_overflow`` reads ``LOG_STATUS`` and ``IRQ_STATUS`` four cycles after
+  the ``LOG_ROW_LO`` read that drops an entry, the earliest a read can follow it,
+  ``IRQ_STATUS`` just before the drop, and after a W1C of ``LOG_OVERFLOW`` back to back
+  with a second drop.
+
+The text leaves one point to the reading of the model: ``LOG_STATUS.FROZEN`` read with
+A1 in cycle m shows whether the log is frozen in m, so it is high from the second cycle
+after ``STATUS.HALTED`` rises to the cycle after the last cycle of the halt.
+
 ``top_timeout_same_cycle`` makes two pairs of timeouts fall in one cycle, with claims
 and reserves set so that ``busy`` shows their order. The rotation enters the first
 pair from slot 0, and in the second pair the older event in slot 0 ahead of the
@@ -438,6 +477,11 @@ model's bounds in every cycle and ends with every counter against it.
    * - ``top_inject_*``, ``top_log_*``, ``top_snapshot``
      - the pattern injector, the trigger log and the FSM snapshots, with the builder
        fields of a fragment held on the stream
+   * - ``top_log_cycle_*``
+     - the cycle in which the log takes an entry, ``STATUS.HALTED`` and the counter
+       clear: row reads and drops with an entry in every cycle, ``LOG_STATUS.FROZEN`` at
+       both ends of the freeze, a counter clear in the cycle of an entry and around it,
+       and the status registers read as early as the APB allows after an overflow
    * - ``top_busy_registers``
      - every busy cause set and cleared by a register write (``CTRL``, ``RESERVE``,
        ``LINK_EN``, a halt and its clear), and the dead-time counters read right after

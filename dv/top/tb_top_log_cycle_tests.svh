@@ -61,6 +61,39 @@ task automatic lc_check_stream(string when);
   end
 endtask
 
+// A pattern of messages whose entries are made from first_made on, one character a
+// cycle: 'V' a decision for no event (ORPHAN), 'B' kind 5 (BAD_TYPE), 'N' an L0 without
+// violation, '-' none. Each L0 gets its L1 reject after the pattern. Returns the event
+// counter of the first violation made from keep_from on, or -1 if there is none.
+longint lc_pattern_first;
+
+task automatic lc_pattern(longint first_made, string pattern, longint offset, longint keep_from);
+  l0_fields_t fields;
+  l0_fields_t taken[$];
+  longint at;
+  lc_pattern_first = -1;
+  if (first_made - 1 - offset <= now() + 1)
+    fail($sformatf("stimulus: pattern planned for model cycle %0d, now %0d", first_made, u_model.cycle));
+  for (int index = 0; index < pattern.len(); index++) begin
+    at = first_made - 1 + index;
+    case (pattern[index])
+      "V", "B": begin
+        fields = spare_fields(lc_next_evt);
+        lc_next_evt++;
+        trig_at(at - offset, pattern[index] == "B" ? 5 : TRIG_L1A + index % 4, fields);
+        if (at + 1 >= keep_from && lc_pattern_first < 0) lc_pattern_first = longint'(fields.evt);
+      end
+      "N": begin
+        fields = new_l0();
+        trig_at(at - offset, TRIG_L0, fields);
+        taken.push_back(fields);
+      end
+      default: ;
+    endcase
+  end
+  foreach (taken[index]) trig_at(first_made + pattern.len() + 10 + 2 * index - offset, TRIG_L1R, taken[index]);
+endtask
+
 // Model entry made in a given model cycle, or -1
 function automatic int lc_entry_made(longint at);
   for (int entry = u_ref_log.entries.size() - 1; entry >= 0; entry--) begin
@@ -269,6 +302,7 @@ task automatic test_log_cycle_halt();
           "model check: %0d entries of the stream frozen out, expected %0d",
           u_ref_log.frozen_out - drops_before, 50 - 22));
     check_log_status($sformatf("in halt round %0d", round));
+    check_first_violation($sformatf("in halt round %0d", round));
     check_ring($sformatf("in halt round %0d", round));
 
     // the end of the freeze, a message in every cycle around the halt clear
@@ -368,6 +402,49 @@ task automatic test_log_cycle_clear();
   check(u_ref_log.first_valid && u_ref_log.first_index == entry, $sformatf(
         "model check: the first violation after a clear in a stream is not the entry made in A + 2"));
   check_first_violation("after a clear within a stream");
+
+  // violations and entries without violation in every cycle around the clear; the
+  // first violation made from A + 2 on is kept, with its orbit, class mask and cluster
+  for (int round = 0; round < 12; round++) begin
+    string pattern;
+    case (round)
+      0: pattern = "--VNV";
+      1: pattern = "---NV";
+      2: pattern = "-VVN-";
+      3: pattern = "N-VN-V";
+      4: pattern = "VN--NV";
+      5: pattern = "--VV-V";
+      default: begin
+        // at most two L0s, so that none is refused or met by busy
+        int taken;
+        pattern = "";
+        taken = 0;
+        repeat (8) begin
+          if (taken < 2 && random_range(0, 2) == 0) begin
+            pattern = {pattern, "N"};
+            taken++;
+          end else begin
+            pattern = {pattern, random_range(0, 3) == 0 ? "-" : "V"};
+          end
+        end
+      end
+    endcase
+    probe_align(offset);
+    base = u_model.cycle + 40;
+    clear_at = base + 10;
+    // the pattern starts with the entry made in A - 1
+    lc_pattern(clear_at - 1, pattern, offset, clear_at + 2);
+    lc_chain(clear_at - 4, {lc_rd(RegFvInfo), lc_wr(RegCmd, 32'h1 << CmdCounterClear),
+                            lc_rd(RegFvInfo), lc_rd(RegFvOrbit), lc_rd(RegFvClass),
+                            lc_rd(RegFvInfo), lc_rd(RegFvEvt), lc_rd(RegFvClass + 16'h4),
+                            lc_rd(RegFvBc), lc_rd(RegFvStamp)});
+    probe_until(clear_at + 60, "pattern");
+    check(lc_pattern_first < 0 ? !u_ref_log.first_valid :
+          u_ref_log.first_valid && longint'(u_ref_log.first.evt) == lc_pattern_first, $sformatf(
+          "model check: pattern %s from A - 1: the model keeps evt %06h as first violation (valid %b), the specification %06h",
+          pattern, u_ref_log.first.evt, u_ref_log.first_valid, lc_pattern_first));
+    check_first_violation($sformatf("after pattern %s from A - 1 of a counter clear", pattern));
+  end
 
   // frozen-out entries around the clear
   probe_align(offset);
