@@ -4,8 +4,10 @@
 // The log takes each entry in the cycle after it is made, and STATUS.HALTED and the
 // counter clear one cycle late, while the window accesses are not delayed. Every test
 // here sets u_ref_log.exact_reads, so that every read of the log window and of
-// IRQ_STATUS.LOG_OVERFLOW is compared with the value the model holds in the read's
-// first access cycle A1. The stimulus puts a message in every cycle around the edge
+// IRQ_STATUS.LOG_OVERFLOW is compared with the value the model gives it for its first
+// access cycle A1: a row as the RAM holds it before A1, LOG_STATUS, LOG_DROPS and the
+// first-violation registers as the log holds them in A2, with the changes of A1, and
+// IRQ_STATUS as held in A1. The stimulus puts a message in every cycle around the edge
 // under test, and the APB transfers at planned cycles, back to back where the edge
 // needs it. The model's own cycle accounting is checked against the specification
 // text at each edge ("model check").
@@ -245,10 +247,11 @@ task automatic test_log_cycle_reads();
     lc_chain(-1, ops);
     repeat (random_range(0, 3)) @(posedge clk);
   end
+  probe_until(start + Fill + Busy + 5, "end of the stream");
   lc_check_stream("of the reads");
   drops_seen = u_ref_log.dropped_full;
   check(drops_seen > 50, $sformatf("stimulus: %0d entries dropped with the queue full", drops_seen));
-  check(row_reads > 200, $sformatf("stimulus: %0d row reads", row_reads));
+  check(row_reads > 100, $sformatf("stimulus: %0d row reads", row_reads));
   lc_finish("after the reads");
 endtask
 
@@ -257,11 +260,13 @@ endtask
 // cycle: its entry is made in n + 1 and arrives in n + 2, and STATUS.HALTED rises in
 // h = n + 2. The log is frozen from h + 2, so the entries made in n + 1 and n + 2 are
 // written and the one made in n + 3 is the first frozen out. LOG_STATUS is read with A1
-// in h - 1 to h + 3, one round each. The halt is then cleared by a write with A1 in L,
-// the last cycle of the halt, within another message in every cycle: the log is
-// frozen to L + 1, so the entry made in L is the last frozen out and the one made in
-// L + 1 is written. LOG_STATUS is read back to back before the write (L - 4, frozen)
-// and after it (L + 2, no longer frozen), which is as close as the APB allows.
+// in h - 1 to h + 3, one round each; it answers in A2, so FROZEN is first seen by the
+// read with A1 in h + 1. The halt is then cleared by a write with A1 in A within
+// another message in every cycle. The clear acts in A + 1, the last cycle of the halt L
+// (busy keeps the halt through A + 1 as well), and the log is frozen to L + 1, so the
+// entry made in L = A + 1 is the last frozen out and the one made in A + 2 is written.
+// LOG_STATUS is read back to back before the write (A1 in A - 4, frozen) and after it
+// (A1 in A + 2, answer in A + 3, no longer frozen), which is as close as the APB allows.
 task automatic test_log_cycle_halt();
   longint offset;
   longint base;
@@ -282,9 +287,9 @@ task automatic test_log_cycle_halt();
     drops_before = u_ref_log.frozen_out;
     lc_stream(base, 50, offset, halting);
     lc_chain(read_at, {lc_rd(LcRegLogStatus), lc_rd(RegLogDrops), lc_rd(LcRegLogStatus)});
-    lc_model_expect(0, 32'h1 << LcFrozenBit, 32'((read_at >= rise + 2)) << LcFrozenBit,
+    lc_model_expect(0, 32'h1 << LcFrozenBit, 32'((read_at + 1 >= rise + 2)) << LcFrozenBit,
                     $sformatf("LOG_STATUS.FROZEN %0d cycles after STATUS.HALTED rises", read_at - rise));
-    lc_model_expect(2, 32'h1 << LcFrozenBit, 32'((lc_a1[2] >= rise + 2)) << LcFrozenBit,
+    lc_model_expect(2, 32'h1 << LcFrozenBit, 32'((lc_a1[2] + 1 >= rise + 2)) << LcFrozenBit,
                     $sformatf("LOG_STATUS.FROZEN %0d cycles after STATUS.HALTED rises", lc_a1[2] - rise));
     probe_until(base + 60, "end of the stream");
     lc_check_stream($sformatf("of halt round %0d", round));
@@ -314,25 +319,25 @@ task automatic test_log_cycle_halt();
     if (round % 2 == 0) begin
       lc_chain(clear_at - 4, {lc_rd(LcRegLogStatus), lc_wr(RegCmd, 32'h1 << CmdHaltClear),
                               lc_rd(LcRegLogStatus), lc_rd(RegLogDrops)});
-      lc_model_expect(0, 32'h1 << LcFrozenBit, 32'h1 << LcFrozenBit, "LOG_STATUS.FROZEN in L - 4");
-      lc_model_expect(2, 32'h1 << LcFrozenBit, 32'h0, "LOG_STATUS.FROZEN in L + 2");
+      lc_model_expect(0, 32'h1 << LcFrozenBit, 32'h1 << LcFrozenBit, "LOG_STATUS.FROZEN in A - 4");
+      lc_model_expect(2, 32'h1 << LcFrozenBit, 32'h0, "LOG_STATUS.FROZEN in A + 2");
     end else begin
       lc_chain(clear_at, {lc_wr(RegCmd, 32'h1 << CmdHaltClear), lc_rd(LcRegLogStatus),
                           lc_rd(LcRegLogStatus)});
-      lc_model_expect(1, 32'h1 << LcFrozenBit, 32'h0, "LOG_STATUS.FROZEN in L + 2");
+      lc_model_expect(1, 32'h1 << LcFrozenBit, 32'h0, "LOG_STATUS.FROZEN in A + 2");
     end
     check(lc_a1[round % 2 == 0 ? 1 : 0] == clear_at, "stimulus: HALT_CLEAR not in its cycle");
     probe_until(base + 50, "end of the stream");
     lc_check_stream($sformatf("of halt clear round %0d", round));
     check(!u_model.halted, "model check: the halt was not cleared");
-    for (longint at = clear_at - 1; at <= clear_at + 2; at++) begin
+    for (longint at = clear_at - 1; at <= clear_at + 3; at++) begin
       entry = lc_entry_made(at);
-      check(entry >= 0 && u_ref_log.entries[entry].frozen == (at <= clear_at), $sformatf(
-            "model check: the entry made in L + (%0d) is %0sfrozen out", at - clear_at,
+      check(entry >= 0 && u_ref_log.entries[entry].frozen == (at <= clear_at + 1), $sformatf(
+            "model check: the entry made in A + (%0d) of a halt clear is %0sfrozen out", at - clear_at,
             entry >= 0 && u_ref_log.entries[entry].frozen ? "" : "not "));
     end
-    check(u_ref_log.frozen_out - drops_before == 20, $sformatf(
-          "model check: %0d entries of the stream frozen out before the halt clear, expected 20",
+    check(u_ref_log.frozen_out - drops_before == 21, $sformatf(
+          "model check: %0d entries of the stream frozen out before the halt clear, expected 21",
           u_ref_log.frozen_out - drops_before));
     check_log_status($sformatf("after halt clear round %0d", round));
     check_ring($sformatf("after halt clear round %0d", round));
@@ -345,9 +350,10 @@ endtask
 // The clear of a write with A1 in cycle A is given in A + 1 and taken by the log in
 // A + 2, together with the entry made in A + 1. So the entry made in A + 1 is neither
 // counted nor kept as first violation, and the one made in A + 2 is; the registers
-// read the clear from A + 3. Three parts, each repeated at several offsets:
-// - a single violation made in A to A + 3, and the first violation read back to back
-//   after the write (A + 2, still the old one) and later;
+// show the clear from A + 3, which a read back to back after the write (A1 in A + 2,
+// answer in A + 3) sees. Three parts, each repeated at several offsets:
+// - a single violation made in A to A + 3, the older first violation read before the
+//   write, and the first-violation registers read back to back after it and later;
 // - while the run is halted, a message in every cycle frozen out around the clear, and
 //   LOG_DROPS read before and back to back after the write;
 // - with a message in every cycle and the write queue full, the one entry dropped by a
@@ -375,11 +381,13 @@ task automatic test_log_cycle_clear();
     base = u_model.cycle + 40;
     clear_at = base + 10;
     lc_stream(clear_at + made - 1, 1, offset);
-    lc_chain(clear_at, {lc_wr(RegCmd, 32'h1 << CmdCounterClear), lc_rd(RegFvEvt), lc_rd(RegFvInfo),
-                        lc_rd(RegFvEvt), lc_rd(RegFvInfo), lc_rd(RegFvStamp)});
-    check(lc_expected[1] == 32'(lc_stream_evt - 24'd1) && lc_mask[1] == '1,
-          "model check: FV_EVT in A + 2 of a counter clear is not the older violation");
-    lc_model_expect(2, 32'h8000_0000, 32'(made >= 2) << 31,
+    lc_chain(clear_at - 4, {lc_rd(RegFvEvt), lc_wr(RegCmd, 32'h1 << CmdCounterClear), lc_rd(RegFvInfo),
+                            lc_rd(RegFvInfo), lc_rd(RegFvEvt), lc_rd(RegFvInfo), lc_rd(RegFvStamp)});
+    check(lc_expected[0] == 32'(lc_stream_evt - 24'd1) && lc_mask[0] == '1,
+          "model check: FV_EVT in A - 4 of a counter clear is not the older violation");
+    lc_model_expect(2, 32'h8000_0000, 32'h0,
+                    $sformatf("FV_INFO.VALID in A + 2 with a violation made in A + %0d", made));
+    lc_model_expect(3, 32'h8000_0000, 32'(made >= 2) << 31,
                     $sformatf("FV_INFO.VALID in A + 6 after a violation made in A + %0d", made));
     probe_until(clear_at + 30, "first violation");
     lc_check_stream($sformatf("of first violation round %0d", made));

@@ -143,10 +143,14 @@ module tev_ref_log
 
   // WRITE QUEUE AND FREEZE
   int queue[$];
-  // The model's halt after each of the last three cycles; between two cycles of the
-  // model, STATUS.HALTED of the present cycle, the one before and the one before that.
-  // The log is frozen in a cycle if STATUS.HALTED was high in the two cycles before it.
+  // STATUS.HALTED of the cycle after each of the last three cycles of the model; between
+  // two cycles of the model, STATUS.HALTED of the present cycle, the one before and the
+  // one before that. It is the halt cause of the model's cycle: the halt held at its
+  // start or a halting entry made in it, so that a halt clear with its access phase in
+  // A leaves STATUS.HALTED high through A + 1, as busy. The log is frozen in a cycle
+  // if STATUS.HALTED was high in the two cycles before it.
   bit halted_before[3];
+  bit model_halted_before;  // the model's halt after the cycle before
   int arriving_next;  // entry made in this cycle, which arrives at the log in the next
   bit clear_pending;  // a counter clear given in this cycle, which the log takes in the next
   int reads;  // LOG_ROW_LO reads that took the RAM
@@ -165,10 +169,15 @@ module tev_ref_log
 
   // TRANSFERS AGAINST THE MODEL, CYCLE BY CYCLE
   // Every APB transfer is recorded in its first access cycle A1 with the value that the
-  // model holds for a read of the log window or of IRQ_STATUS in that cycle: the log
-  // takes a window access in A1 and answers from what it holds in A1, and IRQ_STATUS
-  // reads the value held in A1. A change that an entry or a clear makes at the log in
-  // cycle m is held from m + 1. With exact_reads set, PRDATA at PREADY is compared with
+  // model gives a read of the log window or of IRQ_STATUS there. The log takes a window
+  // access in A1 and answers in A2: a LOG_ROW_LO read gets the row as the RAM holds it
+  // before A1 (it sees every entry written before its cycle), and a read of LOG_STATUS,
+  // LOG_DROPS or the first-violation registers gets what the log holds in A2, so it
+  // sees the change of an entry or a clear at the log in A1 (seen from the cycle after
+  // it). That is what makes a read back to back after a CMD.COUNTER_CLEAR write, with
+  // its A1 in the cycle of the clear at the log, see LOG_DROPS cleared, as Register
+  // access says of every counter. IRQ_STATUS is a register of the register file and
+  // reads the value held in A1. With exact_reads set, PRDATA at PREADY is compared with
   // the value under its mask.
   localparam int unsigned TransfersKept = 256;
   typedef struct {
@@ -212,6 +221,12 @@ module tev_ref_log
     endcase
   endfunction
 
+  // The value of a read of LOG_STATUS, LOG_DROPS or the first-violation registers, after
+  // the log's cycle
+  function automatic bit held_late(logic [15:0] addr);
+    return addr == 16'h2800 || addr == 16'h2804 || addr >= 16'h2810 && addr <= 16'h2830;
+  endfunction
+
   function automatic void predict(ref transfer_t transfer);
     int row;
     int index;
@@ -238,6 +253,7 @@ module tev_ref_log
         transfer.mask = latched_known ? '1 : '0;
       end
     end else if (transfer.addr == 16'h2800) begin
+      // FROZEN as the log holds it in A2, from STATUS.HALTED of A1 and the cycle before
       transfer.expected = log_status();
       transfer.mask = '1;
     end else if (transfer.addr == 16'h2804) begin
@@ -256,11 +272,21 @@ module tev_ref_log
     transfer.addr = apb_req.paddr;
     transfer.wdata = apb_req.pwdata;
     transfer.prdata = '0;
+    transfer.expected = '0;
+    transfer.mask = '0;
     transfer.done = 0;
-    predict(transfer);
+    if (!held_late(transfer.addr)) predict(transfer);
     transfers.push_back(transfer);
     transfer_count++;
     if (transfers.size() > TransfersKept) void'(transfers.pop_front());
+  endtask
+
+  // After the log's cycle: the read of a log register whose A1 is this cycle
+  task automatic transfer_settle();
+    int last;
+    last = transfers.size() - 1;
+    if (last < 0 || transfers[last].a1 != tb_top.u_model.cycle || transfers[last].done) return;
+    if (held_late(transfers[last].addr)) predict(transfers[last]);
   endtask
 
   task automatic transfer_end();
@@ -444,6 +470,11 @@ module tev_ref_log
     clears++;
   endtask
 
+  // STATUS.HALTED in the cycle after this one of the model
+  function automatic bit halted_next();
+    return tb_top.u_model.held_now.halted || tb_top.u_model.halt_now;
+  endfunction
+
   // Whether the log is frozen in the present cycle, between two cycles of the model or
   // at the start of cycle_end
   function automatic bit frozen_now();
@@ -515,7 +546,8 @@ module tev_ref_log
     track_halt(made, entry);
     halted_before[2] = halted_before[1];
     halted_before[1] = halted_before[0];
-    halted_before[0] = tb_top.u_model.halted;
+    halted_before[0] = halted_next();
+    model_halted_before = tb_top.u_model.halted;
 
     // the entry made in the cycle before arrives
     arriving = arriving_next;
@@ -539,6 +571,7 @@ module tev_ref_log
       clear_now();
       clear_pending = 0;
     end
+    transfer_settle();
     transfer_end();
     access_seen = apb_req.psel && apb_req.penable && !apb_rsp.pready;
   endtask
@@ -546,12 +579,12 @@ module tev_ref_log
   // The halt of the model and the timeout entries that could be put off behind it
   task automatic track_halt(bit made, entry_t entry);
     if (!tb_top.u_model.halted) begin
-      if (halted_before[0]) halt_fall = tb_top.u_model.cycle;
+      if (model_halted_before) halt_fall = tb_top.u_model.cycle;
       halt_by_timeout = 0;
       halt_entries.delete();
       return;
     end
-    if (!halted_before[0]) begin
+    if (!model_halted_before) begin
       halt_by_timeout = made && entry.kind == 3'd0 && entry.id >= 0 && !entry.order_sure;
       halt_entries.delete();
     end else if (made && entry.id < 0 && halting(entry.code)) begin
@@ -567,7 +600,7 @@ module tev_ref_log
     step.cycle = tb_top.u_model.cycle;
     step.read = read;
     step.arriving = arriving;
-    step.halted = tb_top.u_model.halted;
+    step.halted = halted_next();
     step.written_before = written.size();
     step.queue_size = queue.size();
     step.queue_head = queue.size() > 0 ? queue[0] : -1;
@@ -771,6 +804,7 @@ module tev_ref_log
       halted_before[0] = history[history.size()-1].halted;
       halted_before[1] = history[history.size()-2].halted;
       halted_before[2] = history[history.size()-3].halted;
+      model_halted_before = halted_before[0];
     end
 
     // ring writes from the first entry whose freeze changed
@@ -917,6 +951,7 @@ module tev_ref_log
       entries.delete();
       written.delete();
       halted_before = '{0, 0, 0};
+      model_halted_before = 0;
       arriving_next = -1;
       clear_pending = 0;
       latched_high = '0;
@@ -978,6 +1013,7 @@ module tev_ref_log
     arriving_next = -1;
     clear_pending = 0;
     halted_before = '{0, 0, 0};
+    model_halted_before = 0;
     latched_high = '0;
     latched_known = 1;
     exact_reads = 0;
