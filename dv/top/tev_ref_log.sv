@@ -227,13 +227,13 @@ module tev_ref_log
     return addr == 16'h2800 || addr == 16'h2804 || addr >= 16'h2810 && addr <= 16'h2830;
   endfunction
 
-  function automatic void predict(ref transfer_t transfer);
+  function automatic transfer_t predicted(transfer_t transfer);
     int row;
     int index;
     logic [63:0] bits;
     transfer.expected = '0;
     transfer.mask = '0;
-    if (transfer.write || transfer.addr[1:0] != 2'b00) return;
+    if (transfer.write || transfer.addr[1:0] != 2'b00) return transfer;
     if (transfer.addr == RegIrqStatus) begin
       transfer.expected = 32'(overflow_irq) << 6;
       transfer.mask = 32'h40;
@@ -262,6 +262,7 @@ module tev_ref_log
     end else if (transfer.addr >= 16'h2810 && transfer.addr <= 16'h2830) begin
       transfer.expected = first_word(transfer.addr, transfer.mask);
     end
+    return transfer;
   endfunction
 
   task automatic transfer_begin();
@@ -275,7 +276,7 @@ module tev_ref_log
     transfer.expected = '0;
     transfer.mask = '0;
     transfer.done = 0;
-    if (!held_late(transfer.addr)) predict(transfer);
+    if (!held_late(transfer.addr)) transfer = predicted(transfer);
     transfers.push_back(transfer);
     transfer_count++;
     if (transfers.size() > TransfersKept) void'(transfers.pop_front());
@@ -286,7 +287,7 @@ module tev_ref_log
     int last;
     last = transfers.size() - 1;
     if (last < 0 || transfers[last].a1 != tb_top.u_model.cycle || transfers[last].done) return;
-    if (held_late(transfers[last].addr)) predict(transfers[last]);
+    if (held_late(transfers[last].addr)) transfers[last] = predicted(transfers[last]);
   endtask
 
   task automatic transfer_end();
