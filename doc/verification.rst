@@ -244,14 +244,19 @@ counter clear one cycle late as well (Trigger-message log, Writing). The log mod
 makes an entry, with its stamp and its freeze, in the cycle in which the design makes
 it, and hands it to the write queue, the drops and the first violation in the next
 cycle, after which it takes the counter clear that the main model gave in the cycle
-before. ``LOG_ROW_LO`` reads take the RAM in their A1, which is not delayed. The model
-records every APB transfer in its A1 with the value it holds there for the log window
-and ``IRQ_STATUS.LOG_OVERFLOW``, and with ``exact_reads`` set, as in the
-``top_log_cycle_*`` tests, every such read is compared with that value, not only once
-the traffic has stopped. These tests put a message in every cycle around the edge under
-test (decisions for no event, kind 5 where the run is to halt) and the transfers at
-planned cycles, back to back where the edge needs it, and check the model's own
-accounting at each edge against the text of the specification:
+before. ``STATUS.HALTED`` is taken from the halt cause of each cycle, so it stays high
+through A + 1 of a halt clear with its access phase in A, as ``busy`` does, and the
+entry made in A + 1 is the last one frozen out. ``LOG_ROW_LO`` reads take the RAM in
+their A1, which is not delayed. The model records every APB transfer in its A1 with
+the value it gives a read of the log window and of ``IRQ_STATUS.LOG_OVERFLOW``: a row
+as the RAM holds it before A1, ``LOG_STATUS``, ``LOG_DROPS`` and the first-violation
+registers as the log holds them in A2, when it answers, and ``IRQ_STATUS`` as held in
+A1. With ``exact_reads`` set, as in the ``top_log_cycle_*`` tests, every such read is
+compared with that value, not only once the traffic has stopped. These tests put a
+message in every cycle around the edge under test (decisions for no event, kind 5
+where the run is to halt) and the transfers at planned cycles, back to back where the
+edge needs it, and check the model's own accounting at each edge against the text of
+the specification:
 
 * ``top_log_cycle_reads_1`` and ``_2`` read rows from six behind ``WRITE_PTR`` to two
   ahead of it, ``LOG_ROW_HI``, ``LOG_STATUS``, ``LOG_DROPS``, ``IRQ_STATUS`` and
@@ -262,7 +267,7 @@ accounting at each edge against the text of the specification:
   cycles after ``STATUS.HALTED`` rises, and four cycles before and two after (back to
   back, the closest the APB allows) the A1 of the halt clear, and checks that the two
   entries after the halting one are written and the next one frozen out, and that
-  the entry made in the last cycle of the halt is frozen out and the next one written;
+  the entry made in A + 1 of the halt clear is frozen out and the next one written;
 * ``top_log_cycle_clear`` gives ``CMD.COUNTER_CLEAR`` around single violations made in
   A to A + 3, patterns of violations and entries without violation from A - 1 on, a
   stream of frozen-out entries and single drops with the queue full in A - 4, A + 2
@@ -274,9 +279,13 @@ accounting at each edge against the text of the specification:
   ``IRQ_STATUS`` just before the drop, and after a W1C of ``LOG_OVERFLOW`` back to back
   with a second drop.
 
-The text leaves one point to the reading of the model: ``LOG_STATUS.FROZEN`` read with
-A1 in cycle m shows whether the log is frozen in m, so it is high from the second cycle
-after ``STATUS.HALTED`` rises to the cycle after the last cycle of the halt.
+The text leaves one point to the reading of the model: which cycle a read of a log
+register shows. The log takes the access in A1 and answers in A2, and the model gives
+the value of A2, so a read with A1 in cycle m sees an entry or a clear whose cycle at
+the log is m, and ``LOG_STATUS.FROZEN`` shows the freeze of m + 1. That is the reading
+under which a read back to back after a ``CMD.COUNTER_CLEAR`` write, with its A1 in
+the cycle of the clear at the log, sees ``LOG_DROPS`` cleared, as Register access says
+of every counter.
 
 ``top_timeout_same_cycle`` makes two pairs of timeouts fall in one cycle, with claims
 and reserves set so that ``busy`` shows their order. The rotation enters the first
