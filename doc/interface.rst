@@ -1567,7 +1567,9 @@ word first is therefore never torn by a write. The read sees every entry written
 before its cycle. ``LOG_ROW_HI`` reads zero before the first ``LOG_ROW_LO`` read.
 
 The log takes a window access in the cycle in which the register file presents it
-and answers in the next cycle, also while entries arrive in every cycle.
+and answers in the next cycle, also while entries arrive in every cycle. A read of
+``LOG_STATUS``, ``LOG_DROPS`` or a first-violation register returns what the log
+holds in the cycle of the answer.
 
 First violation
 ~~~~~~~~~~~~~~~
