@@ -139,10 +139,13 @@ module tev_recovery #(
   assign recovery_active = running || link_request || req.builder_reset || req.run_clear;
   assign fsm = fsm_state_t'(state);
 
+  // busy and run_clear_active leave the state flops without the request terms, so
+  // no path runs from the command flops of the register file back into it. They
+  // are low in the request cycle, in which the register file has no access phase.
   always_comb begin
     rcv                    = '0;
-    rcv.busy               = running || any_request;
-    rcv.run_clear_active   = run_clear_running || req.run_clear;
+    rcv.busy               = running;
+    rcv.run_clear_active   = run_clear_running;
     rcv.builder_reset_done = builder_done;
     rcv.link_reset_done    = link_done;
     rcv.run_clear_done     = run_done;
@@ -202,6 +205,22 @@ module tev_recovery #(
 
   assert property (state == ST_IDLE && req.builder_reset |=> builder_reset_active)
   else $error("tev_recovery: builder reset not active in the cycle after the request");
+
+  // busy and run clear state from the state flops alone
+  assert property ($stable(state) |-> $stable(rcv.busy) && $stable(rcv.run_clear_active))
+  else $error("tev_recovery: busy or run clear state changed without a state change");
+
+  assert property (any_request |-> !rcv.busy && !rcv.run_clear_active)
+  else $error("tev_recovery: busy raised in the request cycle");
+
+  assert property (any_request && !req.halt_clear |=> rcv.busy)
+  else $error("tev_recovery: busy not raised in the cycle after the request");
+
+  assert property (req.run_clear |=> rcv.run_clear_active)
+  else $error("tev_recovery: run clear not active in the cycle after the request");
+
+  assert property (link_done || builder_done || run_done |=> !rcv.busy && !rcv.run_clear_active)
+  else $error("tev_recovery: busy after the done cycle");
 `endif
 
 endmodule

@@ -94,7 +94,7 @@ module tev_regs #(
       .ctl              (ctl),
       .stat             (stat),
       .rcv              (rcv),
-      .halt_clear       (cmd.halt_clear),
+      .cmd              (cmd),
       .irq_status       (irq_status),
       .irq_enable       (irq_enable),
       .snapshot_fsm     (snapshot_fsm),

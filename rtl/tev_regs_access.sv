@@ -30,8 +30,8 @@ module tev_regs_access #(
     input tev_pkg::tev_stat_t stat,
     /* verilator lint_off UNUSEDSIGNAL */
     input tev_pkg::tev_rcv_t rcv,  // all but the counter clear
+    input tev_pkg::tev_cmd_t cmd,  // forwarded requests, one-cycle pulses
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic halt_clear,
     input tev_regs_pkg::irq_bits_t irq_status,
     input tev_regs_pkg::irq_bits_t irq_enable,
     input tev_pkg::tev_fsm_t snapshot_fsm,
@@ -369,12 +369,14 @@ module tev_regs_access #(
 
   // WRITE CHECK
   // Judged in the decode cycle from the APB inputs. RECOVERY_BUSY of the next cycle
-  // is known here: it falls only after a request is done or with a halt clear,
-  // and it rises only with a request that the register file forwards, which cannot
-  // come from the decode cycle. The lock uses RUN_EN of this and the previous
-  // cycle, because an L0 presented while RUN_EN was still set is taken in this
-  // cycle and clears RUN_IDLE only in the next.
+  // is known here: it falls only after a request is done, and it rises only after a
+  // forwarded request other than a halt clear. The decode cycle can be the cycle of
+  // that request, in which rcv.busy is still low, so the request is added from
+  // cmd. The lock uses RUN_EN of this and the previous cycle, because an L0
+  // presented while RUN_EN was still set is taken in this cycle and clears RUN_IDLE
+  // only in the next.
   logic run_en_previous;
+  logic request_starts;
   logic recovery_busy_next;
   logic setup_carries_request;
   logic setup_several_requests;
@@ -392,8 +394,9 @@ module tev_regs_access #(
     end
   end
 
-  assign recovery_busy_next = rcv.busy && !halt_clear && !rcv.builder_reset_done
-                           && !rcv.link_reset_done && !rcv.run_clear_done;
+  assign request_starts = cmd.run_clear || cmd.builder_reset || |cmd.link_reset;
+  assign recovery_busy_next = request_starts || (rcv.busy && !rcv.builder_reset_done
+                           && !rcv.link_reset_done && !rcv.run_clear_done);
   assign setup_carries_request = (setup_decode.target == RegCmd
                                && (apb_req.pwdata[CmdHaltClear] || apb_req.pwdata[CmdBuilderReset]
                                || apb_req.pwdata[CmdRunClear]))
@@ -577,6 +580,11 @@ module tev_regs_access #(
 
   assert property (decode_load |=> rcv.busy == $past(recovery_busy_next))
   else $error("tev_regs_access: RECOVERY_BUSY of the access phase mispredicted");
+
+  // RECOVERY_BUSY and RUN_CLEAR_ACTIVE are low in the request cycle, which no access
+  // phase can meet
+  assert property (|cmd |-> !access)
+  else $error("tev_regs_access: access phase in the cycle of a recovery request");
 
   logic window_valid;
 

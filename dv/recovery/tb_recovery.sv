@@ -384,17 +384,28 @@ module tb_recovery;
     previous_halted = halted;
   endtask
 
+  // rcv.busy and rcv.run_clear_active are RECOVERY_BUSY and RUN_CLEAR_ACTIVE outside
+  // the request cycle R. In R they are low, and no access phase falls in R.
   task automatic check_cycle(longint unsigned offset);
     logic       expected_core_reset;
     logic       request_cycle;
+    logic       expected_busy;
+    logic       expected_run_active;
     link_mask_t expected_link_req;
 
     request_cycle = model_kind != KIND_NONE && offset == 0;
     expected_link_req = (model_kind == KIND_LINK && request_cycle) ? model_mask : '0;
     expected_core_reset = model_kind == KIND_RUN && offset >= 2 && offset <= 4;
+    expected_busy = model_busy && !request_cycle;
+    expected_run_active = model_run_active && !request_cycle;
 
-    if (rcv.busy !== model_busy) fail($sformatf("rcv.busy %b, expected %b", rcv.busy, model_busy));
-    if (rcv.run_clear_active !== model_run_active) fail("rcv.run_clear_active differs");
+    if (request_cycle && u_apb.req.psel && u_apb.req.penable)
+      fail("access phase in the request cycle");
+    if (rcv.busy !== expected_busy)
+      fail($sformatf("rcv.busy %b, expected %b", rcv.busy, expected_busy));
+    if (rcv.run_clear_active !== expected_run_active)
+      fail($sformatf(
+           "rcv.run_clear_active %b, expected %b", rcv.run_clear_active, expected_run_active));
     if (recovery_active !== (model_busy && model_kind != KIND_HALT))
       fail($sformatf(
            "recovery_active %b, expected %b", recovery_active, model_busy && model_kind != KIND_HALT

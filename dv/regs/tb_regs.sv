@@ -60,6 +60,7 @@ module tb_regs;
   localparam logic [31:0] CmdRunClear = 'h8;
   localparam logic [31:0] CmdSnapshot = 'h10;
   localparam logic [31:0] CmdRequests = CmdHaltClear | CmdBuilderReset | CmdRunClear;
+  localparam logic [31:0] StatusRecoveryBusy = 'h1000;
 
   localparam logic [31:0] IrqViolation = 'h01;
   localparam logic [31:0] IrqLinkError = 'h02;
@@ -819,19 +820,24 @@ module tb_regs;
 
   task automatic random_inputs();
     int unsigned chosen;
+    logic        run_clear_may_toggle;
     log_valid = chance_permille(event_permille);
     log_entry = trig_log_t'({$urandom, $urandom});
     log_overflow = chance_permille(event_permille / 8);
     fsm = random_fsm();
-    // RECOVERY_BUSY rises with a request that the register file forwards and falls
-    // in the cycle after a done pulse, as in the recovery controller.
+    // rcv.busy rises in the cycle after a request that the register file forwards,
+    // other than a halt clear, and falls in the cycle after a done pulse, as in the
+    // recovery controller, which drives it from its state alone.
     rcv_running = (rcv_running && !(rcv.builder_reset_done || rcv.link_reset_done ||
                                     rcv.run_clear_done)) || rcv_cmd_before.run_clear ||
         rcv_cmd_before.builder_reset || rcv_cmd_before.link_reset != '0;
-    rcv.busy = rcv_running || cmd != '0;
+    rcv.busy = rcv_running;
     rcv_cmd_before = cmd;
-    // A run clear starts only after the write that requests it has completed.
-    if (chance_permille(50) && (rcv.run_clear_active || !u_apb.req.psel)) begin
+    // A run clear starts in the cycle after the request, at the earliest the first
+    // access cycle of the next transfer, in which the gate acts as if it had risen in
+    // the setup phase.
+    run_clear_may_toggle = rcv.run_clear_active || !(u_apb.req.psel && u_apb.req.penable);
+    if (chance_permille(50) && run_clear_may_toggle) begin
       rcv.run_clear_active = !rcv.run_clear_active;
     end
     rcv.builder_reset_done = rcv_running && chance_permille(event_permille / 4);
@@ -907,6 +913,23 @@ module tb_regs;
     read_error('h0303);
   endtask
 
+  // The recovery controller's side of a builder or link reset forwarded in this
+  // cycle: busy from the next cycle, which is also the done cycle.
+  task automatic recovery_runs(logic link);
+    fork
+      begin
+        repeat (2) @(negedge clk);
+        rcv.busy = 1'b1;
+        rcv.builder_reset_done = !link;
+        rcv.link_reset_done = link;
+        @(negedge clk);
+        rcv.busy = 1'b0;
+        rcv.builder_reset_done = 1'b0;
+        rcv.link_reset_done = 1'b0;
+      end
+    join_none
+  endtask
+
   task automatic test_access();
     reg_spec_t entry;
     logic [15:0] addr;
@@ -945,6 +968,7 @@ module tb_regs;
     read_expect(RegLinkReset, 0);
     write_expect(RegCmd, CmdHaltClear | CmdBuilderReset, 1'b1);
     write_expect(RegCmd, CmdBuilderReset | CmdCounterClear, 1'b0);
+    recovery_runs(1'b0);
     if (cmd !== tev_cmd_t
 '{run_clear: 1'b0, halt_clear: 1'b0, builder_reset: 1'b1, link_reset: '0}
         )
@@ -954,6 +978,7 @@ module tb_regs;
     if (cmd !== '0) fail("CMD pulse longer than one cycle");
     write_expect(RegLinkReset, 32'hFFFF_F5A5, 1'b0);
     if (cmd.link_reset !== 12'h5A5) fail("LINK_RESET pulse missing");
+    recovery_runs(1'b1);
 
     // PSTRB other than 4'b1111 refused on every writable register
     for (int word = 0; word < MapWords; word++) begin
@@ -1540,6 +1565,7 @@ module tb_regs;
   // carries two of them, and nothing of a refused write acts.
   task automatic test_refusal();
     logic [31:0] data;
+    logic        request_runs;
     for (int round = 0; round < 400; round++) begin
       @(negedge clk);
       rcv.busy = chance_permille(500);
@@ -1551,7 +1577,18 @@ module tb_regs;
       end else begin
         write_expect(RegCmd, data, model_error(1'b1, RegCmd, data, 4'b1111));
       end
-      read_expect(RegStatus, status_word());
+      // A forwarded request other than a halt clear runs from the cycle after its
+      // pulse, which is the first access cycle of the read below.
+      request_runs = cmd.run_clear || cmd.builder_reset || cmd.link_reset != '0;
+      if (request_runs) begin
+        fork
+          begin
+            repeat (2) @(negedge clk);
+            rcv.busy = 1'b1;
+          end
+        join_none
+      end
+      read_expect(RegStatus, status_word() | (request_runs ? StatusRecoveryBusy : '0));
       read_expect(RegSnapStatus, model_read(RegSnapStatus));
       read_expect(RegDtTotal, model_dt_total);
     end
