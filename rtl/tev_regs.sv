@@ -23,7 +23,7 @@ module tev_regs #(
     input  log_t               log,                              // only the code is counted here
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               log_overflow,                     // the trigger log dropped an entry
-    output logic               counter_clear,
+    output logic               counter_clear,                    // to the log, a cycle late
     input  tev_pkg::tev_fsm_t  fsm,
     input  tev_pkg::link_ev_t  link_ev          [Cfg.NumLinks],
     input  tev_pkg::tev_evt_t  events,
@@ -70,6 +70,7 @@ module tev_regs #(
   logic                               snapshot_frozen;
   irq_bits_t                          irq_status;
   irq_bits_t                          irq_enable;
+  logic                               clear;
 
   assign violation = log_valid && log.code != VIOL_NONE;
 
@@ -125,7 +126,7 @@ module tev_regs #(
   ) u_counters (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (counter_clear),
+      .clear           (clear),
       .run_en          (ctl.run_en),
       .busy            (stat.busy),
       .busy_causes     (stat.busy_causes),
@@ -165,7 +166,7 @@ module tev_regs #(
       .target         (target),
       .write_data     (write_data),
       .cmd            (cmd),
-      .counter_clear  (counter_clear),
+      .counter_clear  (clear),
       .rcv            (rcv),
       .halted         (stat.halted),
       .fsm            (fsm),
@@ -179,5 +180,27 @@ module tev_regs #(
       .irq_enable     (irq_enable),
       .irq            (irq)
   );
+
+  // LOG CLEAR
+  // The trigger log takes its entries a cycle late, so it takes the clear a cycle
+  // late as well, and from a flop here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_clear <= 1'b0;
+    end else begin
+      counter_clear <= clear;
+    end
+  end
+
+  // ASSERTIONS
+  // Yosys reads only single-expression assertions, so these are left out of synthesis.
+`ifndef SYNTHESIS
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property ($past(rst_n) |-> counter_clear == $past(clear))
+  else $error("tev_regs: log clear is not the counter clear of the cycle before");
+`endif
 
 endmodule

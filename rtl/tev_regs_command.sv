@@ -34,8 +34,8 @@ module tev_regs_command #(
   localparam int unsigned NumLinks = Cfg.NumLinks;
 
   // COMMANDS
-  // The counter clear is registered once more, because it fans out to every counter
-  // and log register. It acts in the cycle after the access phase.
+  // The counter clear is registered once more, because it fans out to every counter.
+  // It acts in the cycle after the access phase.
   logic command_write;
   logic link_reset_write;
   logic clear_request;

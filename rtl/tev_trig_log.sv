@@ -13,14 +13,14 @@ module tev_trig_log #(
     input  trig_msg_t log_msg,        // orbit, classes and cluster, from the message register
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      halted,
-    input  logic      clear,          // counter clear, also at the end of a run clear
+    input  logic      clear,          // counter clear of the cycle before, from a flop
     // log window
     input  logic      win_valid,
     input  win_req_t  win_req,
     output logic      win_ready,
     output logic      win_rsp_valid,
     output win_rsp_t  win_rsp,
-    output logic      overflow        // an entry was dropped with the queue full
+    output logic      overflow        // an entry was dropped with the queue full, a cycle before
 );
 
   import tev_pkg::*;
@@ -104,16 +104,16 @@ module tev_trig_log #(
   assign row_read = take && req_sel == SelRowLow;
 
   // INPUT STAGE
-  // The entry, halted and the clear are registered at the port, so no logic of
-  // the log hangs on the combinational code and valid of the trigger receiver. An
-  // entry made in cycle m arrives here in m+1 and meets halted and clear of cycle m.
-  // Window accesses are not delayed. The orbit, classes and cluster of log_msg are
-  // not registered here: they go straight to the first-violation registers (FIRST
-  // VIOLATION). The entry loads in every cycle and is read only with entry_valid.
+  // The entry and halted are registered at the port, so no logic of the log hangs
+  // on the combinational code and valid of the trigger receiver. The register file
+  // delays the clear by the same cycle, so an entry made in cycle m arrives here in
+  // m+1 and meets halted and clear of cycle m. Window accesses are not delayed. The
+  // orbit, classes and cluster of log_msg are not registered here: they go straight
+  // to the first-violation registers (FIRST VIOLATION). The entry loads in every
+  // cycle and is read only with entry_valid.
   logic      entry_valid;
   trig_log_t entry;
   logic      halted_q;
-  logic      clear_q;
 
   always_ff @(posedge clk) begin
     entry <= log;
@@ -147,7 +147,6 @@ module tev_trig_log #(
   assign drop_full = accept && !write_direct && !push;
   assign drop_frozen = entry_valid && frozen;
   assign queue_tail = queue_head ^ queue_count[0];
-  assign overflow = drop_full;
 
   always_ff @(posedge clk) begin
     if (push) begin
@@ -203,8 +202,8 @@ module tev_trig_log #(
   fv_msg_t   fv_msg;
 
   assign fv_msg_in = '{orbit: log_msg.orbit, classes: log_msg.classes, cluster: log_msg.cluster};
-  assign fv_confirm = entry_valid && entry.code != VIOL_NONE && !fv_valid && !clear_q;
-  assign fv_valid_next = !clear_q && (fv_valid || fv_confirm);
+  assign fv_confirm = entry_valid && entry.code != VIOL_NONE && !fv_valid && !clear;
+  assign fv_valid_next = !clear && (fv_valid || fv_confirm);
   assign fv_msg_capture = !fv_valid_next;
 
   tev_gated_reg #(
@@ -237,7 +236,7 @@ module tev_trig_log #(
       entry_valid   <= 1'b0;
       halted_q      <= 1'b0;
       frozen        <= 1'b0;
-      clear_q       <= 1'b0;
+      overflow      <= 1'b0;
       queue_head    <= 1'b0;
       queue_count   <= '0;
       write_ptr     <= '0;
@@ -252,7 +251,6 @@ module tev_trig_log #(
       entry_valid <= log_valid;
       halted_q    <= halted;
       frozen      <= halted && halted_q;
-      clear_q     <= clear;
 
       // queue
       if (write_queued) begin
@@ -272,8 +270,9 @@ module tev_trig_log #(
         end
       end
 
-      // drops, overflow and first violation; a clear wins
-      if (clear_q) begin
+      // drops, overflow and first violation; a clear wins, but not for the interrupt
+      overflow <= drop_full;
+      if (clear) begin
         drops         <= '0;
         overflow_seen <= 1'b0;
       end else begin
@@ -363,8 +362,12 @@ module tev_trig_log #(
   assert property ($past(rst_n) |-> entry_valid == $past(log_valid))
   else $error("tev_trig_log: entry valid not delayed by one cycle");
 
-  assert property ($past(rst_n) |-> clear_q == $past(clear) && halted_q == $past(halted))
-  else $error("tev_trig_log: clear or halted not delayed by one cycle");
+  assert property ($past(rst_n) |-> halted_q == $past(halted))
+  else $error("tev_trig_log: halted not delayed by one cycle");
+
+  // the interrupt sees a drop in the cycle after, also in the cycle of a clear
+  assert property ($past(rst_n) |-> overflow == $past(drop_full))
+  else $error("tev_trig_log: overflow is not the drop of the cycle before");
 
   assert property (entry_valid |-> entry == $past(log))
   else $error("tev_trig_log: arriving entry is not the entry of the last cycle");
@@ -389,7 +392,7 @@ module tev_trig_log #(
   else $error("tev_trig_log: first violation kept without a confirm");
 
   // an entry in the cycle of the clear is never kept
-  assert property (clear_q |=> !fv_valid)
+  assert property (clear |=> !fv_valid)
   else $error("tev_trig_log: violation kept through a clear");
 
 endmodule

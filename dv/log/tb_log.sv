@@ -58,19 +58,21 @@ module tb_log;
   // Written from the write and drop rules of the specification: a row read always
   // gets the RAM, one entry is written in every other cycle, the oldest queued one
   // first, and an entry is dropped only when a read meets a full queue. The log takes
-  // each entry in the cycle after the one in which it is made, with halted and the
-  // clear of the cycle in which it was made, so the model holds the entry of the last
-  // cycle (arriving_*) and the freeze of the last cycle. Window accesses are not
-  // delayed. The model's state after a cycle is what a read answered in the next
-  // cycle sees, and LOG_STATUS.FROZEN is the freeze of the answer cycle.
+  // each entry in the cycle after the one in which it is made, with halted of the
+  // cycle in which it was made, so the model holds the entry of the last cycle
+  // (arriving_*) and the freeze of the last cycle. The clear comes from the register
+  // file already a cycle late and acts in the cycle in which it is at the port.
+  // overflow follows a drop by one cycle. Window accesses are not delayed. The
+  // model's state after a cycle is what a read answered in the next cycle sees, and
+  // LOG_STATUS.FROZEN is the freeze of the answer cycle.
   typedef struct {
     logic [63:0] row;
     int unsigned arrived;
   } queued_t;
 
-  logic        [63:0] ring                                                 [Rows];
-  bit                 ring_written                                         [Rows];
-  queued_t            queue                                                [   $];
+  logic        [63:0] ring                                                [Rows];
+  bit                 ring_written                                        [Rows];
+  queued_t            queue                                               [   $];
   int unsigned        write_ptr;
   int unsigned        wrap_count;
   int unsigned        drops;
@@ -80,7 +82,7 @@ module tb_log;
   bit                 arriving_valid;  // the entry made in the last cycle
   trig_log_t          arriving_entry;
   trig_msg_t          arriving_msg;
-  bit                 arriving_clear;  // the clear given in the last cycle
+  bit                 drop_full_last;  // a drop of the last cycle
   logic        [31:0] latched_high;
   bit                 latched_known;
   bit                 fv_valid;
@@ -108,7 +110,7 @@ module tb_log;
     lost_in_reset += queue.size() + int'(arriving_valid);
     queue.delete();
     arriving_valid = 1'b0;
-    arriving_clear = 1'b0;
+    drop_full_last = 1'b0;
     halted_last = 1'b0;
     write_ptr = 0;
     wrap_count = 0;
@@ -256,14 +258,15 @@ module tb_log;
         end
       end
 
-      if (overflow !== drop_full) begin
-        fail($sformatf("overflow %0b, model drop %0b", overflow, drop_full));
+      if (overflow !== drop_full_last) begin
+        fail($sformatf("overflow %0b, model drop of the last cycle %0b", overflow, drop_full_last));
       end
+      drop_full_last = drop_full;
       if (drop_full) drops_full_total++;
       if (arriving_valid && frozen) drops_frozen_total++;
 
-      // the cycle of the clear is the cycle after the one in which it was given
-      if (arriving_clear) begin
+      // the clear at the port acts in its own cycle, the cycle of the clear
+      if (clear) begin
         drops = 0;
         overflow_seen = 1'b0;
         fv_valid = 1'b0;
@@ -282,7 +285,6 @@ module tb_log;
       arriving_valid = log_valid;
       arriving_entry = log_entry;
       arriving_msg   = log_msg;
-      arriving_clear = clear;
       halted_before  = halted_last;
       halted_last    = halted;
     end
@@ -535,8 +537,9 @@ module tb_log;
   // A case drives the ports cycle by cycle from a script, counted from its cycle 0,
   // and checks its outcome against values written down here from the specification,
   // besides the model, which checks every answer. "Made in k" is the cycle in which
-  // the entry is at the port of the log; it arrives at the log in k+1, and a clear
-  // given in k acts in k+1 (the cycle of the clear).
+  // the entry is at the port of the log; it arrives at the log in k+1. A clear given
+  // in k is driven at the port in k+1, as the register file delays it, and acts in
+  // k+1 (the cycle of the clear). A drop in k shows on overflow in k+1.
   localparam int unsigned StatusFrozenBit = 25;
   localparam int unsigned StatusOverflowBit = 24;
 
@@ -544,7 +547,7 @@ module tb_log;
     bit          valid;
     trig_log_t   entry;
     trig_msg_t   msg;
-    bit          clear;
+    bit          clear;   // given in this cycle, at the port in the next
     bit          halted;
     bit          read;
     logic [11:0] addr;
@@ -589,11 +592,11 @@ module tb_log;
   task automatic script_run();
     stimulus_on = 1'b0;
     for (int unsigned k = 0; k <= script.size(); k++) begin
+      clear <= k > 0 && script[k-1].clear;
       if (k < script.size()) begin
         log_valid     <= script[k].valid;
         log_entry     <= script[k].entry;
         log_msg       <= script[k].msg;
-        clear         <= script[k].clear;
         halted        <= script[k].halted;
         win_valid     <= script[k].read;
         win_req.write <= 1'b0;
@@ -601,7 +604,6 @@ module tb_log;
         win_req.wdata <= '0;
       end else begin
         log_valid <= 1'b0;
-        clear     <= 1'b0;
         halted    <= 1'b0;
         win_valid <= 1'b0;
         win_req   <= '0;
@@ -679,7 +681,7 @@ module tb_log;
   // other cycle from cycle 4 to 34, after a clear in cycle 0. The entries arrive from
   // cycle 5, so the read of cycle 4 meets no entry, the reads of cycles 6 and 8 fill
   // the queue, and each later read drops the entry arriving with it: 13 drops, in
-  // cycles 10, 12, ..., 34.
+  // cycles 10, 12, ..., 34, on overflow in cycles 11, 13, ..., 35.
   task automatic test_flood_rows();
     logic [31:0] status;
     logic [31:0] word;
@@ -699,7 +701,7 @@ module tb_log;
     drop_count = 0;
     foreach (script_overflow[k]) begin
       bit expected;
-      expected = k >= 10 && k <= 34 && k % 2 == 0;
+      expected = k >= 11 && k <= 35 && k % 2 == 1;
       if (script_overflow[k] !== expected) begin
         error(
             $sformatf(
@@ -818,7 +820,8 @@ module tb_log;
         check_first_violation(kept, entry, message, $sformatf("clear at %0d, frozen out", offset));
       end
       // dropped with the queue full: entries made in cycles 4 to 9, LOG_ROW_LO read in
-      // cycles 4, 6, 8 and 10, so the entry made in 9 is dropped in cycle 10
+      // cycles 4, 6, 8 and 10, so the entry made in 9 is dropped in cycle 10, and
+      // overflow is high in 11 whatever the clear
       begin
         logic [31:0] word;
         logic [31:0] status;
@@ -833,7 +836,7 @@ module tb_log;
         script[9+offset].clear = 1'b1;
         script_run();
         foreach (script_overflow[k]) begin
-          if (script_overflow[k] !== (k == 10)) begin
+          if (script_overflow[k] !== (k == 11)) begin
             error($sformatf("clear at %0d: overflow %0b in cycle %0d", offset, script_overflow[k], k
                   ));
           end

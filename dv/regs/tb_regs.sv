@@ -234,6 +234,7 @@ module tb_regs;
   logic model_read_waited;  // the wait state of a register read has passed
   logic [31:0] model_read_value;  // register value in the first access cycle
   logic model_clear_pending;  // CMD.COUNTER_CLEAR acts in the next cycle
+  logic model_log_clear;  // the clear of the last cycle, to the trigger log
   logic model_run_en_before;  // CTRL.RUN_EN in the previous cycle
   logic decode_locked;  // lock of the open transfer, judged in its decode cycle
 
@@ -426,6 +427,7 @@ module tb_regs;
     model_snapshot_valid = 1'b0;
     model_read_waited = 1'b0;
     model_read_value = '0;
+    model_log_clear = 1'b0;
     model_clear_pending = 1'b0;
     model_run_en_before = 1'b0;
     decode_locked = 1'b0;
@@ -547,6 +549,7 @@ module tb_regs;
     model_read_waited = next_read_waited;
     model_clear_pending = next_clear_pending;
     model_run_en_before = run_enabled;
+    model_log_clear = clear;
   endtask
 
   // reset_applied stays clear until the first reset edge, because the initial
@@ -727,12 +730,10 @@ module tb_regs;
 
   // Every access phase is checked against the model here, at the sample point.
   always @(negedge clk) begin
-    logic expected_clear;
     #4;
     if (rst_n && u_apb.req.psel && u_apb.req.penable && u_apb.rsp.pready) check_response();
-    expected_clear = rcv.counter_clear || model_clear_pending;
-    if (rst_n && counter_clear !== expected_clear)
-      fail($sformatf("counter_clear %b, expected %b", counter_clear, expected_clear));
+    if (rst_n && counter_clear !== model_log_clear)
+      fail($sformatf("counter_clear %b, expected %b", counter_clear, model_log_clear));
   end
 
   task automatic check_response();
