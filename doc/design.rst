@@ -1262,14 +1262,17 @@ read. Violation codes 0, 14 and 15 never occur, so they have no counter.
 
 ``PRDATA``, ``PREADY`` and ``PSLVERR`` leave flops. A register write is answered in
 its first access cycle, so its refusal is decided in the decode cycle. Two inputs of
-that decision belong to the next cycle. ``STATUS.RECOVERY_BUSY`` of the next cycle is
-the present one unless a done pulse or a halt clear ends it, and nothing else can
-raise it then, because a request comes only from an APB write. An assertion compares
-the prediction with the access cycle. ``STATUS.RUN_IDLE`` of the next cycle cannot be
-predicted, so the lock is judged in the decode cycle with ``CTRL.RUN_EN`` of that cycle
-and the one before, which covers an L0 presented while the run was still enabled
-(specification, Register access). Answers from the log and pattern windows go through
-the same 32 read data flops as register reads.
+that decision belong to the next cycle. ``STATUS.RECOVERY_BUSY`` comes from the state
+of the recovery controller, which changes in the cycle after a request. It stays set
+unless a done pulse ends it, and it rises only after a request that the register file
+has forwarded itself, other than a halt clear. The decode cycle of a transfer can be
+the cycle of that request pulse, so the prediction takes the pulse from the command
+flops as well. An assertion compares the prediction with the access cycle.
+``STATUS.RUN_IDLE`` of the next cycle cannot be predicted, so the lock is judged in
+the decode cycle with ``CTRL.RUN_EN`` of that cycle and the one before, which covers
+an L0 presented while the run was still enabled (specification, Register access).
+Answers from the log and pattern windows go through the same 32 read data flops as
+register reads.
 
 Every configuration register, each link's ``LINK_CAP``, ``BC_OFFSET`` and
 ``INJ_CTRL``, and the 144 snapshot flops are loaded through a clock gate of their own
@@ -1311,6 +1314,21 @@ synchronizer. Completion is seen on the units' ``reset_active`` outputs, which r
 in the cycle after the request, on the release flop of the core reset synchronizer
 and on the allocator's ``fill_done``.
 
+``STATUS.RECOVERY_BUSY`` and ``STATUS.RUN_CLEAR_ACTIVE`` are decoded from the state
+alone. With the request pulse in them, ``make budget`` found a path from the command
+flops of the register file through the recovery controller, back into the register
+file and through the gate of the pattern window to the pattern RAMs and the window
+registers of the injector (and through the log window into the trigger log). It
+crossed two units between launch and capture, one more than the rule allows. Both
+bits are therefore low in the cycle of the request pulse, where they used to be high.
+Nothing reads them in that cycle: the pulse follows the access phase of its write,
+and the register file forwards at most one access every two cycles, so the next
+access phase comes a cycle later at the earliest. Busy cause *recovery* keeps the
+request terms, because that path ends in the busy register of the control unit.
+Assertions at the end of ``tev_recovery`` check that both bits change only with the
+state and are low in the request cycle, and ``tev_regs_access`` asserts that no
+access phase falls in it.
+
 Run clear reinitializes the core units through their asynchronous resets. The core
 reset synchronizer takes ``core_clear`` as a synchronous clear of its two stages, so
 the core reset is asserted from a flop and released through the synchronizer like
@@ -1323,15 +1341,16 @@ reset. The recovery controller reads the release from the synchronizer's second
 stage (``released``) rather than from the reset net, which is a long buffer tree
 after placement.
 
-The APB port decodes the address in the setup phase into a 6-bit register code and
-a 12-bit word offset. The access phase therefore starts from 18 flops with a small
+The APB port decodes the address in the setup phase into a 6-bit register code and a
+12-bit word offset. The access phase therefore starts from 18 flops with a small
 load, where the 16 address flops used to drive the read multiplexer and every write
 enable. Register reads take one wait state, in which the read multiplexer is
 registered, so PRDATA leaves a flop. The counter clear of ``CMD`` is registered once
-more before it fans out to about 2,000 counter and log flops, and acts one cycle
-later. PREADY and PSLVERR come from flops and simple gates on PSEL and PENABLE. A
-transfer whose setup phase falls in reset is decoded in its first access cycle
-instead, because the decode flops cannot load in reset.
+more before it fans out to about 2,000 counter flops, and acts one cycle later. The
+trigger log takes it from one more flop (see below). PREADY and PSLVERR come from
+flops and simple gates on PSEL and PENABLE. A transfer whose setup phase falls in
+reset is decoded in its first access cycle instead, because the decode flops cannot
+load in reset.
 
 The trigger log registers its inputs from the control path at its own ports (design
 review R27). The assembled timing found the entry of ``tev_trig_rx``, whose code and
@@ -1339,16 +1358,30 @@ valid are decoded from the message register in the cycle of the entry, running i
 the write queue, the drop counter, the freeze and the first-violation logic of the
 log, 0.438 ns short at the slow corner. The rule is now that every input of
 ``tev_trig_log`` from ``tev_ctrl`` ends in a flop of the log, through at most one
-gate: ``log_valid``, ``log`` (64 bits), ``halted`` and the counter clear in an input
-stage, and the orbit, class mask and cluster of ``log_msg`` at the first-violation
-registers. The log therefore takes each entry one cycle after it is made, and
-``halted`` and the clear one cycle late with it, as the specification says
-(Trigger-message log, Writing). The freeze is a flop of its own, loaded with
-``halted`` of this cycle and the last, so it runs from the second cycle after
-``STATUS.HALTED`` rises to the cycle after the halt. Window accesses are not
-delayed. The entry register loads in every cycle and is read only with its valid
-bit, so it needs neither an enable multiplexer nor a clock gate, whose enable would
-have come late from the other unit.
+gate: ``log_valid``, ``log`` (64 bits) and ``halted`` in an input stage, and the
+orbit, class mask and cluster of ``log_msg`` at the first-violation registers. The
+log therefore takes each entry one cycle after it is made, and ``halted`` and the
+clear one cycle late with it, as the specification says (Trigger-message log,
+Writing). The freeze is a flop of its own, loaded with ``halted`` of this cycle and
+the last, so it runs from the second cycle after ``STATUS.HALTED`` rises to the cycle
+after the halt. Window accesses are not delayed. The entry register loads in every
+cycle and is read only with its valid bit, so it needs neither an enable multiplexer
+nor a clock gate, whose enable would have come late from the other unit.
+
+The counter clear reaches the log from the register file, which also takes the
+counter clear at the end of a run clear from the recovery controller. A path from
+``fill_done`` of the page allocator therefore ran through the recovery controller and
+the register file into the log. The register file now delays the clear for the log in
+a flop of its own (the ``counter_clear`` output of ``tev_regs``), while its counters
+keep the clear of the cycle. The log uses the delayed clear where it used its own
+input register, so every entry still meets the clear of the cycle in which it was
+made. The ``overflow`` output of the log leaves a flop that is loaded with the drop
+of the cycle. The drop is decided by a row read of the log window in the cycle in
+which the register file presents it, and it went on into the interrupt flops of the
+register file, a path from the APB port across the register file and the log and
+back. ``IRQ_STATUS.LOG_OVERFLOW`` is therefore set from the second cycle after the
+dropped entry arrives (specification, Trigger-message log, Writing), and a drop in
+the cycle of a clear still sets it.
 
 The 136 bits of orbit, class mask and cluster are used only by the first-violation
 registers, so they are not registered in the input stage. They are captured
@@ -1368,15 +1401,18 @@ before every entry that could be confirmed, and that a kept record stays unchang
 until a clear.
 
 The input stage adds 67 flops (the entry, its valid bit, the clear and the second
-flop of the freeze), and the unit went from 437 to 504 flops. Registering the rest
-of ``log_msg`` would have added 136 more, about 6,800 um2. Because the 200 bits of
-the first-violation record moved behind two clock gates in place of their enable
+flop of the freeze), and the unit went from 437 to 504 flops. Registering the rest of
+``log_msg`` would have added 136 more, about 6,800 um2. Because the 200 bits of the
+first-violation record moved behind two clock gates in place of their enable
 multiplexers, ``make synth TOP=tev_trig_log`` gives 40,256 um2 of standard cells,
 600 um2 less than before the change (40,858 um2). The unit tests ``log_flood_rows``,
 ``log_freeze_edges``, ``log_clear_edges`` and ``log_fv_edges`` check the cycles of
 the drops, both ends of the freeze, the clear in the cycle before, in and after the
 cycle of an entry, and the first violation before a non-violation entry, another
-violation and a clear.
+violation and a clear. The flop and area figures above were taken before the clear
+register moved to the register file and ``overflow`` got its flop. That move leaves
+the log at 504 flops and adds one flop to ``tev_regs``, and ``make synth`` has not
+been run on it.
 
 Synthesis settings
 ------------------
