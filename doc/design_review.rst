@@ -497,8 +497,17 @@ assembled check were read the same way, and two more were found (R26, R27).
        launches it and the unit that captures it, and ``make budget`` fails on
        any other path except the listed handshakes. The descriptor store takes the
        trigger write into a register and writes it a cycle later, so closes and
-       reads are arbitrated from its own flops. The trigger log takes each entry,
-       the halt state and the counter clear a cycle late, as the specification
-       states.
-     - ``make budget``; ``make pnr-top``; the descriptor store and log unit tests;
-       the top-level admission and log tests
+       reads are arbitrated from its own flops. The trigger log takes each entry
+       and the halt state a cycle late, and the register file sends it the counter
+       clear from a flop, as the specification states. The check over every path
+       found more: a builder reset request ran from the command register through
+       the recovery controller and the builder's hold into the read valid of the
+       arbiter and the write ready of the links, the recovery status ran back into
+       the window decoder, and the log overflow ran from the window request back
+       into the register file. The builder registers the reset request, the
+       recovery status comes from its state, and the log overflow leaves a flop.
+       The copy bus still runs from the control unit through a link's expected
+       event and its injector lane back into the link (README, Known issues).
+     - ``make budget``; ``make pnr-top``; the descriptor store, log, builder,
+       recovery and register file unit tests; the top-level admission, log cycle
+       and builder reset tests
