@@ -155,7 +155,8 @@ module tev_ref_log
   bit clear_pending;  // a counter clear given in this cycle, which the log takes in the next
   int reads;  // LOG_ROW_LO reads that took the RAM
   bit access_seen;
-  bit overflow_now;  // a drop in this cycle wins over a W1C
+  bit overflow_now;  // the drop of the cycle before sets IRQ_STATUS now, over a W1C
+  bit overflow_pending;  // a drop in this cycle, which sets IRQ_STATUS in the next
 
   // WINDOW TIMING
   int window_waits[$];
@@ -186,7 +187,7 @@ module tev_ref_log
     logic [15:0] addr;
     logic [31:0] wdata;
     logic [31:0] expected;
-    logic [31:0] mask;  // bits the model predicts, zero for a transfer it does not check
+    logic [31:0] mask;      // bits the model predicts, zero for a transfer it does not check
     logic [31:0] prdata;
     bit          done;
   } transfer_t;
@@ -295,7 +296,7 @@ module tev_ref_log
     if (!(apb_req.psel && apb_req.penable && apb_rsp.pready) || transfers.size() == 0) return;
     last = transfers.size() - 1;
     if (transfers[last].done) return;
-    transfers[last].done = 1;
+    transfers[last].done   = 1;
     transfers[last].prdata = apb_rsp.prdata;
     if (transfers[last].write || transfers[last].mask == 0 || apb_rsp.pslverr) return;
     exact_checked++;
@@ -304,8 +305,12 @@ module tev_ref_log
       exact_errors++;
       error($sformatf(
             "read of %04h with A1 in model cycle %0d: %08h, the model holds %08h under mask %08h",
-            transfers[last].addr, transfers[last].a1, apb_rsp.prdata, transfers[last].expected,
-            transfers[last].mask));
+            transfers[last].addr,
+            transfers[last].a1,
+            apb_rsp.prdata,
+            transfers[last].expected,
+            transfers[last].mask
+            ));
     end
   endtask
 
@@ -492,9 +497,8 @@ module tev_ref_log
     entry_t entry;
     bit     made;
     bit     read;
-    int     drops_before;
     int     chosen;
-    int     choices      [$];
+    int     choices  [$];
     int     ready;
     bit     member;
     int     arriving;
@@ -560,13 +564,14 @@ module tev_ref_log
     end
     read = row_read_start();
     if (read) reads++;
-    drops_before = dropped_full;
+    overflow_now = overflow_pending;
+    overflow_pending = 0;
     note_step(read, arriving);
     ring_cycle(read, arriving);
-    overflow_now = dropped_full != drops_before;
     if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready &&
         apb_req.paddr == RegIrqStatus && apb_req.pwdata[6] && !overflow_now)
       overflow_irq = 0;
+    if (overflow_now) overflow_irq = 1;
     // the counter clear given in the cycle before, after the entry that arrives with it
     if (clear_pending) begin
       clear_now();
@@ -639,7 +644,7 @@ module tev_ref_log
         dropped_full++;
         drops++;
         overflow = 1;
-        overflow_irq = 1;
+        overflow_pending = 1;
       end
     end
   endfunction
@@ -975,6 +980,7 @@ module tev_ref_log
       reads = 0;
       access_seen = 0;
       overflow_irq = 0;
+      overflow_pending = 0;
       window_active = 0;
       clear_now();
     end else begin
@@ -1026,6 +1032,7 @@ module tev_ref_log
     halt_by_timeout = 0;
     overflow = 0;
     overflow_irq = 0;
+    overflow_pending = 0;
     drops = 0;
     dropped_full = 0;
     frozen_out = 0;
