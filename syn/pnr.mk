@@ -13,8 +13,9 @@ PNR_UTILIZATION = 40
 
 # die in um, x0 y0 x1 y1
 # The recovery controller has too few cells for a core of 100 um, which the power ring
-# needs.
-PNR_DIE_tev_recovery = 0 0 150 150
+# needs. Its die is the smallest with that core, because a die of 150 um left one
+# path from an input through the unit to an output 5 ps short at the slow corner.
+PNR_DIE_tev_recovery = 0 0 140 140
 PNR_DIE_tev_pattern_lane = 0 0 360 300
 PNR_DIE_tev_trig_log = 0 0 900 380
 PNR_DIE_tev_page_alloc = 0 0 800 520
