@@ -49,7 +49,7 @@ endif
 # insertion delay of every routed tree beside them.
 PNR_CLOCK_LATENCY_tev_mem_arb = 1.80 0.90
 PNR_CLOCK_LATENCY_tev_regs = 1.34 0.70
-PNR_CLOCK_LATENCY_tev_desc_store = 1.10 0.55
+PNR_CLOCK_LATENCY_tev_desc_store = 1.00 0.48
 PNR_CLOCK_LATENCY_tev_ctrl = 1.05 0.57
 PNR_CLOCK_LATENCY_tev_builder = 1.05 0.52
 PNR_CLOCK_LATENCY_tev_link_rx = 1.00 0.48
