@@ -1569,7 +1569,8 @@ before its cycle. ``LOG_ROW_HI`` reads zero before the first ``LOG_ROW_LO`` read
 The log takes a window access in the cycle in which the register file presents it
 and answers in the next cycle, also while entries arrive in every cycle. A read of
 ``LOG_STATUS``, ``LOG_DROPS`` or a first-violation register returns what the log
-holds in the cycle of the answer.
+holds in the cycle of the answer. A read of a word of the log window that is not
+listed is answered with ``PSLVERR`` and reads zero.
 
 First violation
 ~~~~~~~~~~~~~~~

@@ -199,6 +199,10 @@ module tb_log;
           mapped = expected_word(access_addr, frozen, expected);
           if (!mapped) begin
             if (!win_rsp.err) fail($sformatf("word %03h answered without error", access_addr));
+            if (win_rsp.rdata != '0) begin
+              fail($sformatf(
+                   "word %03h reads %08h with an error, not zero", access_addr, win_rsp.rdata));
+            end
           end else begin
             if (win_rsp.err) fail($sformatf("word %03h answered with an error", access_addr));
             if ((latched_known || access_addr >= 12'h200) && win_rsp.rdata != expected) begin
