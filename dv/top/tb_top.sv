@@ -1000,6 +1000,7 @@ module tb_top;
   `include "tb_top_halt_tests.svh"
   `include "tb_top_check_tests.svh"
   `include "tb_top_rotation_tests.svh"
+  `include "tb_top_admit_tests.svh"
 
   // MAIN
   initial begin

@@ -1757,7 +1757,7 @@ initial begin
 end
 
 function automatic bit known_test(string name);
-  return name inside {"top_smoke", "top_model_check", "top_random_mix", "top_random_errors",
+  return admit_test(name) || name inside {"top_smoke", "top_model_check", "top_random_mix", "top_random_errors",
                       "top_corner_l2r_streaming", "top_corner_no_end", "top_corner_reserve_exact",
                       "top_corner_l2a_not_l1a", "top_corner_daq_pause", "top_r1_page_drain", "top_r2_one_line",
                       "top_r4_builder_reset", "top_r6_dead_link", "top_r7_page_cross", "top_reset_traffic", "top_link_reset",
