@@ -1388,3 +1388,25 @@ of request taken in idle from such a read, and takes a later request of that kin
 from idle to end after the same length. ``top_cov_recovery_edges`` relies on this
 and checks it at the ports: it repeats each request from idle and places the next
 request in D, where it must be refused, and in D + 1, where it must be taken.
+
+Admission against the descriptor store
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/tb_top_admit_tests.svh`` checks the trigger and close records that the
+descriptor store keeps and the builder reads back, through the fragments that the
+scoreboard compares with the model. Every L0 has a fresh bunch counter, 32-bit orbit
+counter, class mask and cluster, and every decision has the counters of its L0 but a
+class mask and cluster of its own, so a record taken from the wrong cycle or a stale
+record of the slot shows in H0 to H7. All four trigger status bits are used, caps of
+2 to 4 words truncate some sections, and some sections have their own flags. Every
+L0 is taken, and the model can decide each one (it is sent only with a slot and the
+claim surely free). ``top_admit_rate`` (DAQ always ready) and ``top_admit_rate_bp``
+(backpressure): 10,000 L0s, most of them one bunch after the one before, the
+accepted ones (while fewer than five wait for the port) with sections of 0 to 5
+words on every link of a changing ``LINK_EN``, so that all links close together
+next to L0s while the builder reads. ``top_admit_reuse``: seven events in flight,
+every one read out or discarded, and an L0 planned for the cycle after the builder
+acknowledges a slot, learnt from the one-cycle dip of ``busy`` with
+``RESERVE.SLOT`` = 1. ``top_admit_recovery`` and ``top_admit_recovery_bp``: the rate
+traffic with two builder resets (L0s go on in every bunch through them) and two run
+clears, each followed by an L0 presented in cycle D.

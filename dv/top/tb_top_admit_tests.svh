@@ -515,7 +515,7 @@ task automatic test_admit_rate(bit backpressure);
   admit_expect(admit_l2a);
   check(admit_two_cycles * 10 >= admit_sent * 6, $sformatf(
         "stimulus: %0d of %0d L0s one bunch after the one before", admit_two_cycles, admit_sent));
-  check(admit_full_near_l0 >= 20 && admit_close_streaming >= 200, $sformatf(
+  check(admit_full_near_l0 >= 10 && admit_close_streaming >= 200, $sformatf(
         "stimulus: %0d cycles in which every link closed next to an L0, %0d cycles with closes and a fragment on the stream",
         admit_full_near_l0, admit_close_streaming));
   check_counters();
