@@ -1000,11 +1000,8 @@ module tb_top;
   `include "tb_top_halt_tests.svh"
   `include "tb_top_check_tests.svh"
   `include "tb_top_rotation_tests.svh"
-<<<<<<< HEAD
   `include "tb_top_log_cycle_tests.svh"
-=======
   `include "tb_top_admit_tests.svh"
->>>>>>> verify-store
 
   // MAIN
   initial begin
