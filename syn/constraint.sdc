@@ -101,6 +101,20 @@ if { $::env(DESIGN_NAME) ne "tev_top" } {
     }
   }
   close $budget_file
+
+  # An output that leaves tev_top keeps the hold of the block's own outputs, 0.5 ns
+  # after a register of the block plus the 0.1 ns skew allowance, which make pnr-top
+  # checks with the unit's clock pin early by its own insertion delay.
+  set block_outputs {}
+  if { [info exists ::env(UNIT_BLOCK_OUTPUTS)] } {
+    set block_outputs $::env(UNIT_BLOCK_OUTPUTS)
+  }
+  foreach port $block_outputs {
+    if { ![dict exists $ports_of $port] } {
+      error "block outputs: $::env(DESIGN_NAME) has no output $port"
+    }
+    set_output_delay -min -0.6 -clock $output_clock [dict get $ports_of $port]
+  }
 }
 
 # PORT DRIVE AND LOAD

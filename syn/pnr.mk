@@ -43,25 +43,30 @@ endif
 # over its register and macro clock pins. The ports of a unit are timed against
 # virtual clocks with this latency (syn/constraint.sdc), and the clock tree of the
 # block must drive the unit's clock pin this much ahead of the block's common
-# insertion delay. The figures come from the clock trees of the layouts of this RTL
-# after clock-tree synthesis, those of the arbiter, the descriptor store and the
-# trigger log from earlier layouts and the die size. syn/pnr_report.sh gives the
-# insertion delay of every routed tree beside them.
-PNR_CLOCK_LATENCY_tev_mem_arb = 1.80 0.90
-PNR_CLOCK_LATENCY_tev_regs = 1.34 0.70
-PNR_CLOCK_LATENCY_tev_desc_store = 1.00 0.48
-PNR_CLOCK_LATENCY_tev_ctrl = 1.05 0.57
-PNR_CLOCK_LATENCY_tev_builder = 1.05 0.52
-PNR_CLOCK_LATENCY_tev_link_rx = 1.00 0.48
-PNR_CLOCK_LATENCY_tev_trig_log = 0.90 0.45
-PNR_CLOCK_LATENCY_tev_rdo = 0.65 0.31
-PNR_CLOCK_LATENCY_tev_page_alloc = 0.62 0.33
-PNR_CLOCK_LATENCY_tev_pattern_lane = 0.36 0.17
+# insertion delay. The figures are the mean insertion delays at each corner that
+# make pnr-top measured on the routed clock trees of the previous layouts of this RTL.
+# syn/pnr_report.sh gives the insertion delay of every routed tree beside them.
+PNR_CLOCK_LATENCY_tev_mem_arb = 1.61 0.77
+PNR_CLOCK_LATENCY_tev_regs = 1.27 0.59
+PNR_CLOCK_LATENCY_tev_desc_store = 0.99 0.46
+PNR_CLOCK_LATENCY_tev_ctrl = 0.94 0.50
+PNR_CLOCK_LATENCY_tev_builder = 0.94 0.45
+PNR_CLOCK_LATENCY_tev_link_rx = 1.04 0.48
+PNR_CLOCK_LATENCY_tev_trig_log = 0.85 0.40
+PNR_CLOCK_LATENCY_tev_rdo = 0.60 0.26
+PNR_CLOCK_LATENCY_tev_page_alloc = 0.51 0.24
+PNR_CLOCK_LATENCY_tev_pattern_lane = 0.31 0.15
 PNR_CLOCK_LATENCY_tev_recovery = 0.25 0.11
 ifeq ($(PNR_CLOCK_LATENCY_$(DESIGN_NAME)),)
   $(error pnr: no clock latency for $(DESIGN_NAME) in syn/pnr.mk)
 endif
 export UNIT_CLOCK_LATENCY = $(PNR_CLOCK_LATENCY_$(DESIGN_NAME))
+
+# Outputs of a unit that are outputs of tev_top (syn/constraint.sdc, UNIT BUDGET)
+PNR_BLOCK_OUTPUTS_tev_rdo = rdo_valid rdo_word
+PNR_BLOCK_OUTPUTS_tev_regs = apb_rsp irq
+PNR_BLOCK_OUTPUTS_tev_ctrl = busy
+export UNIT_BLOCK_OUTPUTS = $(PNR_BLOCK_OUTPUTS_$(DESIGN_NAME))
 
 # MACRO PLACEMENT
 # Ports go on the edges of the channel, away from the macros (macro 2 spans x 458 to
