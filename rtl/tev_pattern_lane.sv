@@ -53,6 +53,7 @@ module tev_pattern_lane #(
   logic                               drop_end;
   logic                               played;
   slot_t                              played_slot;
+  logic                               played_copy;  // copy select at the start
   logic                               data_ready;  // rdata holds word_index
   logic                               start;
   logic                               send_payload;
@@ -69,6 +70,15 @@ module tev_pattern_lane #(
   assign exp_played = played && exp_unchanged;
   assign start = state == StOut && ctl.self_test && exp.valid && exp.enabled &&
       !exp.timed_out && !exp_played && exp.ready;
+
+  // BUNCH WORD GUARD
+  // exp.valid and exp.slot come from the MEC queue through the receiver in the same
+  // cycle, so the guard nibble is not taken from them. played holds whether the
+  // expected event stayed the played one up to the cycle before, and a close in
+  // that cycle shows as a change of exp.copy, which is a flop of the receiver.
+  logic bunch_bad;
+
+  assign bunch_bad = bad_header || !played || exp.copy != played_copy;
 
   // PLAYED EVENT
   // The link's copy of the expected event, with the bunch counter already aligned
@@ -178,7 +188,7 @@ module tev_pattern_lane #(
       end
       StBunch: begin
         link_out.valid = 1'b1;
-        link_out.data  = {(bad_header || !exp_unchanged) ? BadNibble : 4'h0, exp_bc};
+        link_out.data  = {bunch_bad ? BadNibble : 4'h0, exp_bc};
       end
       StPayload: begin
         link_out.valid = 1'b1;
@@ -217,6 +227,7 @@ module tev_pattern_lane #(
       drop_end         <= 1'b0;
       played           <= 1'b0;
       played_slot      <= '0;
+      played_copy      <= 1'b0;
       data_ready       <= 1'b0;
     end else begin
       state      <= state_next;
@@ -234,6 +245,7 @@ module tev_pattern_lane #(
         drop_end         <= ctl.drop_end;
         played           <= 1'b1;
         played_slot      <= exp.slot;
+        played_copy      <= exp.copy;
       end else begin
         if (send_payload) begin
           code_err_pending <= 1'b0;
@@ -283,5 +295,18 @@ module tev_pattern_lane #(
 
   assert property (state == StOut && ctl.self_test |-> !link_out.valid)
   else $error("tev_pattern_lane: link input passed through in self-test");
+
+  // The guard of the bunch word is decided in the cycle before it, except for a
+  // close in that cycle, and still follows the expected event of its own cycle.
+  assert property (state == StEvent && (bad_header || !exp_unchanged) |=> bunch_bad)
+  else $error("tev_pattern_lane: bunch guard not decided in the cycle before");
+
+  assert property (state == StEvent && exp_unchanged && !bad_header |=> $changed(
+      exp.copy
+  ) == bunch_bad)
+  else $error("tev_pattern_lane: bunch guard set without a close");
+
+  assert property (state == StBunch |-> bunch_bad == (bad_header || !exp_unchanged))
+  else $error("tev_pattern_lane: bunch guard differs from the expected event");
 
 endmodule

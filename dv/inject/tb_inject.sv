@@ -122,6 +122,10 @@ module tb_inject;
   int unsigned total_pass_words;
   int unsigned total_bad_bunch;
 
+  // bunch words marked by a close in the cycle of the event word
+  int unsigned late_bad_bunch;
+  bit          event_exp_same   [NumLinks];
+
   function automatic bc_cnt_t aligned_bc(bc_cnt_t bc, bc_cnt_t offset, bc_cnt_t length);
     int unsigned sum;
     sum = int'(bc) + int'(offset);
@@ -265,6 +269,7 @@ module tb_inject;
                "link %0d: event word %s for event %0h", link, word_text(word), sec_event[link].evt
                ));
         end
+        event_exp_same[link] = exp_same;
         ck_state[link] = CkBunch;
       end
 
@@ -287,6 +292,7 @@ module tb_inject;
                ));
         end
         if (!exp_same) total_bad_bunch++;
+        if (!exp_same && event_exp_same[link]) late_bad_bunch++;
         if (sec_ctl[link].length == 0) begin
           if (sec_ctl[link].drop_end) section_done(link);
           else ck_state[link] = CkBody;
@@ -815,6 +821,7 @@ module tb_inject;
     total_payload = 0;
     total_pass_words = 0;
     total_bad_bunch = 0;
+    late_bad_bunch = 0;
     win_valid = 1'b0;
     win_req = '0;
     orbit_len = bc_cnt_t'(chance(50) ? 3564 : pick(20, 200));
@@ -899,6 +906,7 @@ module tb_inject;
         all_self_test();
         run_test(30_000, 1);
         if (total_bad_bunch == 0) fail("no deadline met a header");
+        if (late_bad_bunch == 0) fail("no deadline met an event word");
       end
       "pass": begin
         knob_mode   = 1'b1;
@@ -958,9 +966,9 @@ module tb_inject;
       end
       if (played == 0) fail("no section played");
       $display(
-          "%s: %0d sections, %0d events not played, %0d payload words, %0d window accesses, %0d extra IDLE words, %0d pass-through words, %0d marked bunch words, %0d HEADERs three cycles after an END pair",
+          "%s: %0d sections, %0d events not played, %0d payload words, %0d window accesses, %0d extra IDLE words, %0d pass-through words, %0d marked bunch words (%0d by a close at the event word), %0d HEADERs three cycles after an END pair",
           test_name, played, skipped, total_payload, total_accesses, total_extra, total_pass_words,
-          total_bad_bunch, prompt_starts);
+          total_bad_bunch, late_bad_bunch, prompt_starts);
     end
     finish_test();
   end
