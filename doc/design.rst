@@ -332,6 +332,18 @@ counter plus the link's offset, less ``ORBIT_LEN`` once if it reaches it), so th
 header word is compared with the copy as it stands and the injector lane sends the
 copy. The aligner sits on the copy bus, not behind the header register or the lane.
 
+The injector lane sends the header words from the same copies, selected by
+``cur.copy``, which is bit 0 of the link's queue position and a flop of the link.
+The guard nibble of the bunch word is not taken from ``cur.valid`` and ``cur.slot``,
+because these are decoded from the queue of ``tev_mec`` in the same cycle, and the
+path from the queue through the link and the lane back into the parser would cross
+two units. The lane sets the nibble when its played flag shows that the link left
+the played event before the cycle of the event word, or when ``cur.copy`` differs
+from the value it held at the start of the section, which is a close in the cycle
+of the event word. This gives the same bunch word as a check against the expected
+event of the bunch cycle, because a slot cannot come back as the expected event
+within three cycles, and the lane asserts both. It costs one flop a lane.
+
 Header check wait
 ~~~~~~~~~~~~~~~~~
 
