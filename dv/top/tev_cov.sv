@@ -158,9 +158,9 @@ module tev_cov
 
   covergroup cg_first_access with function sample (int unsigned reset);
     cp_reset: coverpoint reset {
-      bins link_reset = {ResetLink};
-      bins builder_reset = {ResetBuilder};
-      bins run_clear = {ResetRunClear};
+      bins after_link_reset = {ResetLink};
+      bins after_builder_reset = {ResetBuilder};
+      bins after_run_clear = {ResetRunClear};
       bins power = {ResetPower};
     }
   endgroup
