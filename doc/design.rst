@@ -1675,7 +1675,8 @@ two. Each kind of long path is printed with its start, end, units and the ports 
 each crossing. A handshake whose ready depends on its own valid, on a path longer
 than that, may be listed as an exception in ``syn/budget.tcl`` (PATH RULE) by name,
 units, ready port and reason, and must be named here. None is listed. On the
-netlist of this revision the rule finds 16 kinds of long path:
+netlist of this revision the rule finds no long path. On the netlist before the
+registered crossings it found 16 kinds, which the changes named below removed:
 
 - L0 admission: ``free_count`` of ``tev_page_alloc`` through ``tev_ctrl``
   (``trig_wr_valid``) into ``tev_desc_store`` and on to ``close_ready`` of the links
@@ -1693,7 +1694,8 @@ netlist of this revision the rule finds 16 kinds of long path:
 - ``apb_req`` of ``tev_top`` through ``tev_regs`` to the trigger log window and back
   through ``overflow``.
 - The copy bus: ``link_exp`` of ``tev_ctrl`` through a link (``cur``) and its injector
-  lane (``link_out``) back into the link.
+  lane (``link_out``) back into the link. The lane now takes the guard nibble of its
+  bunch word from its own flops and the copy select (Link receiver).
 
 The log entry of ``tev_ctrl`` into ``tev_trig_log``, which missed setup in the
 assembled timing, is not among them: its longest path runs from ``free_count`` of the
@@ -1811,7 +1813,11 @@ filled its input chains with hold repair cells (README, Known issues).
   the port budget gives every crossing 0.5 ns, which ``make pnr-top`` takes as 0.4 ns
   of wire and 0.1 ns of skew. On hold a unit's outputs change no earlier than 0.2 ns
   after its own clock and its inputs are taken to change no earlier than 0.1 ns
-  after it (``syn/constraint.sdc``). A block tree that leaves more skew between unit
+  after it (``syn/constraint.sdc``). An output of a unit that is also an output of
+  ``tev_top`` (``PNR_BLOCK_OUTPUTS_<unit>`` in ``syn/pnr.mk``) must change no earlier
+  than 0.6 ns after the unit's own clock, the 0.5 ns hold of the block's outputs plus
+  the skew allowance. The first assembled run without this found every output of the
+  block up to 0.19 ns short of hold at the fast corner. A block tree that leaves more skew between unit
   pins than 0.1 ns, for example because one tree serves both corners while the unit
   trees at the fast corner take 0.43 to 0.54 of their delay at the slow one, needs
   a larger allowance and so tighter unit constraints.

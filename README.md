@@ -161,131 +161,127 @@ The figures are of this revision unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
-| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % | `make test` (`top_target_dead_time`) |
-| the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 39.4 % (1.843 mm2 of cells, 4.677 mm2 of macros, 18,093 flops) | `make synth` |
-| worst setup slack before placement, slow corner (1.08 V, 125 C) | not negative | +1.225 ns, 0 failing endpoints | `make sta` |
-| worst setup slack before placement, fast corner (1.32 V, -40 C) | not negative | +1.955 ns, 0 failing endpoints | `make sta` |
-| worst hold slack before placement, slow / fast corner | not negative after layout | -0.759 ns / -0.370 ns, 1,154 / 1,166 failing endpoints, at SRAM inputs under an ideal clock | `make sta` |
-| RTL lines hit over every passing test (a line counts when every branch on it is hit) | at least 90 % | 97.1 % (2,642 of 2,722) over 270 tests, all passing | `make coverage` |
-| cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | 156 rows: 146 killed, 8 proved equivalent (M162, M180 and five more by eqy, M016 by the Yosys equivalence check of `mut/equiv.sh`), M078 and M119 waived. M180 survived the run and was proved afterwards with its new eqy configuration | `make mutants`, `mut/equiv.sh` |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_rdo_util`) |
+| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_page_eff`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_dead_time`) |
+| standard-cell area against SRAM macro area | below 40 % | 39.5 % (1.847 mm2 of cells, 4.677 mm2 of macros, 18,350 flops) | `make synth` |
+| worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints, on the RTL before the guard flop of the injector lane | `make sta` |
+| RTL lines hit over every passing test | at least 90 % | CI_LINES | `make coverage` |
+| cover points of the test plan hit | all | CI_COVER | `make coverage` |
+| mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 40 killed, 2 proved equivalent (M159, M184). `make mutants` over all 165 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
-| synthesized netlist from X in Icarus: every control output known after reset and after the fill | pass | pass | `make gls` |
-| one top-level test on the synthesized netlist | pass | `top_smoke` and `top_reset_traffic` pass (Verilator, seed 1) | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | nine units of eleven sign off. `tev_regs` and `tev_mem_arb` have no final layout of this RTL (see Layout) | `make pnr` |
-| timing of the assembled block from the routed units, setup and hold at both corners | no negative slack | not met: run on nine routed units, it misses setup between routed units by up to 1.751 ns at the slow corner (see Layout) | `make pnr-top` |
+| synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | seven of eleven sign off; `tev_mem_arb`, `tev_regs`, `tev_ctrl` and `tev_recovery` miss, and `tev_desc_store` met hold but missed setup on its last run (Layout) | `make pnr` |
+| timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | setup +0.112 ns (slow) / +1.408 ns (fast), hold +0.275 ns / +0.063 ns, no failing endpoint; it fails on five unconstrained endpoints in `tev_regs` (Layout) | `make pnr-top` |
 
-The busy fraction rose from 3.53 % before the close line, because the claim of a link
-grew to nine pages with its close line, the page reserve to 108 and the spares to four
-a link. `make sta` times the netlist of `tev_top` against the fixed budget of its own
-ports in `syn/constraint.sdc`. It runs after a net repair for slew, capacitance and
-fanout with wire-load estimates, without placement, and without recovery and removal
-checks, because reset nets are buffered only in placement. `doc/design.rst` gives the
-area per unit against its budget (Area budget). `make synth`, `make sta` and
-`make gls` ran on the RTL of this revision.
+`make sta` times the netlist of `tev_top` against the fixed budget of its own ports
+in `syn/constraint.sdc`, after a net repair with wire-load estimates and without
+placement. Its hold figures under an ideal clock are not a sign-off figure and are
+left out. `doc/design.rst` gives the area per unit against its budget (Area budget).
 
 `make formal` proves at small sizes that the allocator never grants a page that is
-held and never loses one, with the free list in residue rings (k-induction), that
-commands leave in L1A order (PDR), that a stored and decided head is freed within a
-bound (PDR), and that available pages equal free pages less unused claims and never
-go negative (k-induction on `tev_busy`; a bounded check on `tev_ctrl`). The depth of
-each bounded proof is in `doc/verification.rst`. `make model` runs the two Murphi
-models: no error (472,438 and 3,172 states, the first in 269 s of its 300), run on
-this revision. The page model keeps two spares a link
-at its small size, and the ownership protocol it checks does not depend on the
-number.
+held and never loses one, that commands leave in L1A order, that a stored and decided
+head is freed within a bound, and that available pages equal free pages less unused
+claims and never go negative. The depth of each bounded proof is in
+`doc/verification.rst`. `make model` runs the two Murphi models (outside CI), last on
+an earlier revision.
 
 ### Layout
 
-The block has about 120,000 cells in the `make synth` netlist, about 180,000 after
-the placement and clock tree of its one whole-block run, more than a layout run
-routes in a few hours. That run stopped in global routing on local congestion. It is therefore laid out unit by unit, as the requirements allow past
-40,000 cells: each unit of `tev_top` with its own macros, from one config
-(`syn/pnr.mk`) and one SDC (`syn/constraint.sdc`). The link receiver and the
-injector lane are laid out once each.
+The block has about 120,000 cells in the `make synth` netlist, more than a layout run
+routes in a few hours, so it is laid out unit by unit: each unit of `tev_top` with its
+own macros, from one config (`syn/pnr.mk`) and one SDC (`syn/constraint.sdc`). The
+link receiver and the injector lane are laid out once each. A unit meeting its own
+budget is not the sign-off of the block. `make pnr-top` times `tev_top` from a timing
+model of every routed unit (`doc/design.rst`, Assembled timing).
 
-Every port of a unit has separate maximum and minimum delays. The maximum delays come
-from `syn/port_budget.txt`, which `make budget` writes from the timing of the whole
-block. A path between units is split into the segments of the units it crosses, with
-0.5 ns of wire at every crossing, so that its segments and wires add up to at most the
-period, also for a handshake whose ready depends on its valid and so crosses three
-segments (`doc/design.rst`, Port budget). The earlier table gave each side of a path
-its whole slack, so two units that each met their budget could miss together. The
-minimum delays are fixed, and the ports of `tev_top` keep a fixed split of the
-period. A unit meeting its own budget is not the sign-off of the block. `make pnr-top`
-writes a timing model of every routed unit at both corners and times `tev_top` from
-them with 0.5 ns on every net between units (`doc/design.rst`, Assembled timing).
+Every register of the block is to see the clock at one common insertion delay of
+2.0 ns. A unit laid out alone times its ports against virtual clocks at its own
+insertion delay (`PNR_CLOCK_LATENCY_<unit>`), so that its neighbours count as clocked
+together with its registers (`doc/design.rst`, Clock latency budget). The maximum
+delay of each port comes from `syn/port_budget.txt`, the split of every path between
+units that `make budget` writes. Inputs may change 0.1 ns and outputs 0.2 ns after
+the unit's own clock. An output that is also an output of `tev_top` (`rdo_valid`,
+`rdo_word`, `apb_rsp`, `irq`, `busy`) holds the block's own output hold of 0.5 ns plus
+the 0.1 ns skew allowance.
 
-The layouts below were made in the order the RTL allowed, and all of them against the
-budget table of the previous revision, which gave each side the whole slack of its
-port. The split table was written from the final netlist after they had started, and
-no unit has been laid out against it yet.
+The clock tree that places the block must drive each unit's clock pin at these
+latencies after the block's clock edge, the common insertion delay less the unit's
+own insertion delay, as `make pnr-top` measured them on the layouts below:
 
-| unit | RTL | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow / fast | DRC | state |
+| unit | own insertion slow / fast (ns) | clock pin latency slow / fast (ns) |
+| --- | --- | --- |
+| `tev_link_rx` | 1.040 / 0.475 | 0.960 / 1.525 |
+| `tev_pattern_lane` | 0.312 / 0.146 | 1.688 / 1.854 |
+| `tev_mem_arb` | 1.597 / 0.780 | 0.403 / 1.220 |
+| `tev_page_alloc` | 0.517 / 0.242 | 1.483 / 1.758 |
+| `tev_desc_store` | 0.993 / 0.469 | 1.007 / 1.531 |
+| `tev_builder` | 0.950 / 0.448 | 1.050 / 1.552 |
+| `tev_rdo` | 0.594 / 0.258 | 1.406 / 1.742 |
+| `tev_ctrl` | 0.956 / 0.508 | 1.044 / 1.492 |
+| `tev_regs` | 1.265 / 0.593 | 0.735 / 1.407 |
+| `tev_trig_log` | 0.844 / 0.391 | 1.156 / 1.609 |
+| `tev_recovery` | 0.246 / 0.107 | 1.754 / 1.893 |
+
+A pin may be up to 0.1 ns off these figures, the skew allowance of `make pnr-top` on
+setup and on hold.
+
+The layouts were made in two rounds against the port table of the `make synth`
+netlist before the registered builder reset request and the registered log crossings,
+not against the committed table of this RTL (Known issues). The first round took the insertion delays of
+earlier trees; the second took those measured on the first round's trees, and held
+the outputs of the block to the block's output hold. The table gives the second
+round, except for the link receiver and the injector lane (first round).
+
+| unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow | hold fast (worst / total / failing) | DRC | state |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tev_pattern_lane` | unchanged | 816 | 360 x 300 | +4.600 / 0 / 0 | +5.036 / 0 / 0 | +0.221 / +0.173 | 0 | signed off |
-| `tev_page_alloc` | unchanged | 3,410 | 800 x 520 | +3.667 / 0 / 0 | +4.722 / 0 / 0 | +0.246 / +0.053 | 0 | signed off |
-| `tev_rdo` | unchanged | 1,687 | 258 x 258 | +0.389 / 0 / 0 | +1.638 / 0 / 0 | +0.248 / +0.111 | 0 | signed off |
-| `tev_trig_log` | unchanged | 3,784 | 900 x 380 | +3.451 / 0 / 0 | +4.613 / 0 / 0 | +0.248 / +0.111 | 0 | signed off |
-| `tev_recovery` | unchanged | 156 | 150 x 150 | +5.643 / 0 / 0 | +6.194 / 0 / 0 | +0.473 / +0.191 | 0 | signed off |
-| `tev_desc_store` | unchanged | 4,541 | 1,700 x 420 | +2.721 / 0 / 0 | +5.663 / 0 / 0 | +0.194 / +0.113 | 0 | signed off |
-| `tev_builder` | unchanged | 9,402 | 589 x 589 | +2.278 / 0 / 0 | +5.980 / 0 / 0 | +0.198 / +0.122 | 0 | signed off |
-| `tev_link_rx` | presented line | 6,213 | 470 x 470 | +0.134 / 0 / 0 | +1.487 / 0 / 0 | +0.241 / +0.153 | 0 | signed off |
-| `tev_ctrl` | timeout rotation | 23,546 | 829 x 829 | +0.610 / 0 / 0 | +1.678 / 0 / 0 | +0.286 / +0.120 | 0 | signed off |
-| `tev_regs` | split into parts | | 800 x 800 | +0.02 at global routing | | | | detailed routing not finished when this revision was written |
-| `tev_mem_arb` | registered decisions | | 3,380 x 1,980 | -0.05 / -0.05 / 1 at global routing | | +0.467 (slow) at global routing | | detailed routing not finished when this revision was written; two attempts missed at global routing (Known issues) |
+| `tev_link_rx` | 6,283 | 469 x 469 | +0.429 / 0 / 0 | +1.573 | +0.281 | +0.140 / 0 / 0 | 0 | signed off |
+| `tev_pattern_lane` | 807 | 360 x 300 | +0.356 / 0 / 0 | +1.235 | +0.194 | +0.174 / 0 / 0 | 0 | signed off, RTL before the guard flop |
+| `tev_page_alloc` | 3,389 | 800 x 520 | +0.365 / 0 / 0 | +1.399 | +0.257 | +0.101 / 0 / 0 | 0 | signed off |
+| `tev_rdo` | 1,720 | 258 x 258 | +0.300 / 0 / 0 | +1.926 | +0.306 | +0.056 / 0 / 0 | 0 | signed off |
+| `tev_trig_log` | 3,842 | 900 x 380 | +0.361 / 0 / 0 | +1.529 | +0.274 | +0.126 / 0 / 0 | 0 | signed off |
+| `tev_builder` | 9,285 | 590 x 590 | +0.618 / 0 / 0 | +1.376 | +0.269 | +0.137 / 0 / 0 | 0 | signed off |
+| `tev_desc_store` | 4,951 | 1,700 x 420 | -0.276 / -0.276 / 1 | +1.311 | +0.409 | +0.004 / 0 / 0 | 0 | missed setup; the first round met setup and missed hold by 0.003 ns |
+| `tev_ctrl` | 23,637 | 829 x 829 | +0.462 / 0 / 0 | +1.877 | +0.359 | -0.013 / -0.098 / 12 | 0 | missed hold (first round -0.025 ns, 21 endpoints) |
+| `tev_regs` | 15,880 | 802 x 802 | +0.035 / 0 / 0 | +0.528 | +0.387 | -0.054 / -1.965 / 160 | 0 | missed hold (first round -0.172 ns, 41 endpoints) |
+| `tev_mem_arb` | 22,121 | 3,380 x 1,980 | -0.161 / -1.302 / 12 | +1.608 | -0.001 | +0.034 / 0 / 0 | 0 | missed setup (first round -0.192 ns, 11 endpoints, and hold fast -0.127 ns) |
+| `tev_recovery` | 147 | 140 x 140 | -0.019 / -0.019 / 1 | +0.430 | +0.369 | +0.174 / 0 / 0 | 0 | missed setup, the same in both rounds |
 
-The seven units whose RTL did not change were laid out again from the committed
-scripts and gave the figures above. The link receiver and the control unit are those
-of the final RTL. The figures come from `syn/pnr_report.sh` on the layouts of
-`make pnr UNIT=<unit>`, and those at global routing from its reports. The layouts of
-`tev_regs` and `tev_mem_arb` were still in detailed routing when this revision was
-written, so they have no final row.
-
-`make pnr-top` ran on the nine routed units of this list with `tev_regs` and
-`tev_mem_arb` timed from their synthesized netlists (`PNR_TOP_SYNTH_UNITS=1`). It
-failed, as it must while a unit has no layout. Its worst setup paths are the reset
-nets of the routed units, which also drive the unbuffered resets of the synthesized
-units, and every hold failure is in or into a synthesized unit. Between routed units
-it found what R24 predicts: at the slow corner, the path from `free_count` of the
-page allocator through the control unit to `trig_wr_valid` of the descriptor store
-misses setup by 1.751 ns, the same path on to `close_ready` of eight links by up to
-0.363 ns, and `log` of the control unit into the trigger log by up to 0.438 ns (12
-endpoints). These units were laid out against the table before the split, which let
-each of them spend the whole slack of these paths.
+The figures come from `syn/pnr_report.sh` on the layouts of `make pnr UNIT=<unit>`.
+`make pnr-top` ran on these eleven layouts with the glue logic of the `make synth`
+netlist of the RTL before the guard flop of the injector lane. Between the units it
+finds no negative setup or hold slack at either corner. The hold misses of the unit
+layouts are on outputs (the command and configuration outputs of the register file,
+the outputs of the control unit), whose own-clock figure is pessimistic against the
+assembled timing by the difference between the configured and the measured insertion
+delay. The first round of `make pnr-top` found the outputs of the block 0.19 ns short
+of hold, which the block-output hold of the second round removed.
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
-The descriptor store and the memory arbiter therefore have their macros placed so
-that every macro pin faces one channel of logic, and their ports on the edges of that
-channel (`syn/pnr.mk`, `syn/desc_store_macros.tcl`). With the ports above and below
-the macros, global routing overflowed where their wires crossed the gaps between
-macros. The descriptor store and the memory arbiter also get a hold repair with a
-margin of 0.5 ns after global routing (`syn/hold_margin.tcl`), because the routed
-clock tree of the descriptor store left its macro inputs up to 0.34 ns less hold slack
-than the estimate at global routing, and the arbiter's layout missed hold at the data
-inputs of two banks in the same way.
+The descriptor store and the memory arbiter have their macros placed so that every
+macro pin faces one channel of logic, and their ports on the edges of that channel
+(`syn/pnr.mk`, `syn/desc_store_macros.tcl`). Both also get a hold repair with a
+margin of 0.5 ns after global routing (`syn/hold_margin.tcl`).
 
 ## Release
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut, because the layouts of `tev_mem_arb` and `tev_regs` have not signed off, the
-and the timing of the assembled block misses setup between routed units.
+not cut: four unit layouts and one more on its last run miss, `make pnr-top` fails on
+unconstrained endpoints, three top-level tests fail, and `make mutants` has not run
+over every row of this RTL.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
-| no known data corruption or hang | met for a front end that follows the protocol. A header ahead by one (after a front end skipped an event) that comes within three cycles of the close before it can be given up as stray, as the specification states (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passes in 86.5 core-minutes against a limit of 100 (Build and test) |
-| `make synth` under 40 % with every register stage in | met: 39.4 % |
-| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | met: `make mutants` over all 156 rows killed 146 and proved 7 equivalent, with M078 and M119 waived. M180 survived its tests and was proved equivalent by `mut/equiv.sh` with `mut/eqy/M180.eqy`, run on its own after the full run |
-| targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area |
-| synthesized netlist: reset from X in Icarus and one top-level test | met (`make gls`: `gls_reset`, `gls_cells`, `gls_top_smoke` and `gls_top_reset_traffic` pass) |
-| `make pnr` of every unit from `syn/pnr.mk` and `syn/constraint.sdc`: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: nine units sign off, `tev_regs` and `tev_mem_arb` have no final layout of this RTL, and the memory arbiter missed setup at global routing in both attempts (Layout) |
-| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not met: it needs a layout of every unit, and on nine routed units it misses setup by up to 1.751 ns between units laid out against the budget before the split (Layout) |
+| no known data corruption or hang | not met: `top_admit_recovery` loses fragments after a builder reset at the highest admission rate, cause not found (Known issues) |
+| lint, test, coverage, elab, formal and mutants in CI | CI_STATE |
+| `make synth` under 40 % with every register stage in | met: 39.5 % |
+| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes; `make mutants` over all 165 rows has not run on this RTL |
+| targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
+| synthesized netlist: reset from X in Icarus and top-level tests | met on the netlist before the guard flop of the injector lane (`make gls`) |
+| `make pnr` of every unit: every net routed, no router DRC violation, no negative slack at either corner | not met: `tev_mem_arb`, `tev_regs`, `tev_ctrl`, `tev_recovery` and `tev_desc_store` miss after two rounds (Layout) |
+| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | slack met at both corners on the eleven routed units; the run fails on five unconstrained endpoints in `tev_regs` |
 
 ## Known issues
 
@@ -296,12 +292,16 @@ and the timing of the assembled block misses setup between routed units.
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
-| The layout of `tev_mem_arb` has not signed off. After the bank and write valid came from registers, global routing showed -0.08 ns of setup at the slow corner, and that layout was stopped there in favour of the registered decisions. With the registered decisions, global routing showed -0.05 ns on one endpoint, a path from `wr_req` through the bank compare and the arbiter to `wr_ready`. The layout of the registered decisions was still in detailed routing when this revision was written (`make pnr UNIT=tev_mem_arb`). | In both layouts the setup paths carry hold repair cells (about 0.6 ns each, 4 to 7 on a path) on the chains from the inputs, because the clock reaches the registers of the arbiter about 1.8 ns after the edge across its 3,380 um die, while the budget lets an input change 0.5 ns after the edge, so every path from an input to a register needs about 1.5 ns of minimum delay. Registering the decisions moved the write data off those chains, but the bank and valid inputs still feed both the decision registers and the ready of the handshake. What is left to try: a clock tree with less insertion delay for the registers of this unit (the tree is balanced with the macros by delay buffers), a hold budget that takes the insertion delay of the launching unit from the assembled timing, or a write ready one cycle after the request, which moves the line FIFO bound of R18. |
-| The timing of the assembled block (`make pnr-top`, nine routed units) misses setup at the slow corner between routed units: `free_count` of `tev_page_alloc` through `tev_ctrl` to `trig_wr_valid` of `tev_desc_store` by 1.751 ns and on to `close_ready` of eight links by up to 0.363 ns, and `log` of `tev_ctrl` into `tev_trig_log` by up to 0.438 ns. | These units were laid out against the port budget before the split, which gave each side the whole slack of a path (R24). The split table is committed, and these units are to be laid out again against it, or the paths given a register stage. |
-| The port budget of a unit assumes that the units on the other side of its ports are as fast after their own layout as in the synthesized block, less the shares of the split. Every layout of this revision was made against the table of the previous revision, before the split. The assembled timing of `make pnr-top` has not run on all eleven units (Layout). | The budget comes from `make synth` before placement (`doc/design.rst`, Port budget). `make pnr-top`, not the budget, is the sign-off of the block. It has no top-level clock tree: the clock reaches every unit pin at the edge, and skew between units is covered only by the 0.5 ns wire allowance on setup. The models of `write_timing_model` carry one delay per arc, so the check applies the earliest delay of each output, measured beside the model, for hold. |
+| `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, and fragments of accepted events go missing from the stream. | The cause is not found, and it is not settled whether the design or the model is wrong. The tests also fail on the RTL before the registered trigger write. Until this is settled, a builder reset under full load can lose events. |
+| `top_cov_recovery_edges` fails (listed in `dv/known_issues.list`): `busy` is high at the port in D + 2 of a link reset taken in idle, where the reference model, from the Recovery section of the specification, allows only low. The eight cover points of recovery requests in D + 1 of another request, which only this test reaches, are waived in `dv/coverage_waivers.txt` until it passes. | It started failing with the last round of registered crossings (builder reset request, recovery status from state). Whether the design holds the recovery cause a cycle too long or the model's window is a cycle short is not settled. |
+| Five unit layouts miss their own budget after two rounds (Layout): `tev_mem_arb` setup at the slow corner by 0.161 ns (12 endpoints, best figure), `tev_regs` hold at the fast corner by 0.054 ns (160 endpoints), `tev_ctrl` hold at the fast corner by 0.013 ns (12), `tev_recovery` setup at the slow corner by 0.019 ns (1, a path from an input through the unit to an output, whose budget the split leaves too short), and `tev_desc_store` setup at the slow corner by 0.276 ns (1) on its last run, after its earlier run missed hold by 0.003 ns. | Measured by `make pnr UNIT=<unit>`. The assembled timing of the same layouts has no negative slack, so these are misses against the per-unit split, not between units. `make budget` does not check the budget of a path that runs through a unit from input to output, and the final-netlist split gives such a path in `tev_recovery` (`link_reset_active` to `rcv`) less time than its logic. |
+| `make pnr-top` fails on five unconstrained endpoints: `u_regs/fsm[123]`, `fsm[139]`, `fsm[142]`, `fsm[143]` and `u_regs/log_win_ready`. | Not investigated. They are inputs of the register file's model whose drivers carry no timing arc in the assembled netlist, most likely constant bits. The check counts an unconstrained endpoint as a failure, as it must. |
+| Every layout of this revision was made against the port table of the `make synth` netlist before the registered builder reset request, the registered log overflow and the delayed log clear. The committed `syn/port_budget.txt` is the split of the netlist of this RTL, on which `make budget` meets the path rule, and no unit has been laid out against it. | Before the guard flop of the injector lane, the netlist broke the path rule on the copy bus (`tev_ctrl` queue through `tev_link_rx` and the injector lane back into `tev_link_rx`), so `make budget` wrote no table. The two tables differ by 0.02 ns on the median port. The ports of the registered crossings moved by up to 5.9 ns (`reset_req` of the builder, `overflow` and `clear` of the trigger log and their ends in the register file and recovery controller), and the command output of the register file gets 0.88 ns more. |
+| The layouts of `tev_pattern_lane` and `tev_link_rx` are of the RTL before the guard flop of the injector lane (one flop a lane). | The lane was not laid out again in this revision. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
 
-`dv/known_issues.list` is empty, since no test fails. A listed test that passes fails
-the run, so the list stays current.
+`dv/known_issues.list` holds the three failing tests above. They run in every
+`make test` and `make coverage` and are reported as XFAIL. A listed test that passes
+fails the run, so the list stays current.
