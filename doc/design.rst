@@ -1676,7 +1676,7 @@ each crossing. A handshake whose ready depends on its own valid, on a path longe
 than that, may be listed as an exception in ``syn/budget.tcl`` (PATH RULE) by name,
 units, ready port and reason, and must be named here. None is listed. On the
 netlist of this revision the rule finds no long path. On the netlist before the
-registered crossings it found 16 kinds, which the changes named below removed:
+registered crossings it found 16 kinds, which the registered crossings of this revision (design review R27) and the guard flop of the injector lane removed:
 
 - L0 admission: ``free_count`` of ``tev_page_alloc`` through ``tev_ctrl``
   (``trig_wr_valid``) into ``tev_desc_store`` and on to ``close_ready`` of the links
