@@ -506,8 +506,10 @@ assembled check were read the same way, and two more were found (R26, R27).
        the window decoder, and the log overflow ran from the window request back
        into the register file. The builder registers the reset request, the
        recovery status comes from its state, and the log overflow leaves a flop.
-       The copy bus still runs from the control unit through a link's expected
-       event and its injector lane back into the link (README, Known issues).
+       The copy bus ran from the control unit through a link's expected event
+       and its injector lane back into the link, and the lane now takes the guard
+       of its bunch word from its own flops. ``make budget`` meets the rule on the
+       netlist of this revision.
      - ``make budget``; ``make pnr-top``; the descriptor store, log, builder,
        recovery and register file unit tests; the top-level admission, log cycle
        and builder reset tests
