@@ -961,8 +961,10 @@ hold of the event fetch stage it reached ``mem_rd_valid``, the bank arbiters and
 ready of the links, so the path crossed three units between the register file and a
 link. ``reset_active`` is the OR of the registered request and the reset flop, so it
 still rises in the cycle after the request, as the recovery controller expects, and
-it falls one cycle later than it would with the request used at once. No output of
-the builder depends on ``reset_req`` in its own cycle. The register costs one flop.
+it falls one cycle later than it would with the request used at once. A reset of an
+idle builder is therefore done in A + 4, which the specification gives as the
+earliest D. No output of the builder depends on ``reset_req`` in its own cycle. The
+register costs one flop.
 
 In the cycle after the request the event fetch stage and the packer start nothing
 new. From the next cycle the reset acts on all stages:

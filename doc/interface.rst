@@ -1002,7 +1002,9 @@ raises busy cause *recovery* from A + 1 to D, and the cause reaches ``busy`` and
      - ``LINK_RESET_DONE``
    * - ``CMD.BUILDER_RESET``
      - the builder reset starts, ``STATUS.BUILDER_RESET_ACTIVE`` is high from A + 2
-     - the first cycle in which ``STATUS.BUILDER_RESET_ACTIVE`` is low
+       for at least two cycles
+     - the first cycle in which ``STATUS.BUILDER_RESET_ACTIVE`` is low, A + 4 at the
+       earliest
      - ``BUILDER_RESET_DONE``
    * - ``CMD.RUN_CLEAR``
      - see below, ``STATUS.RUN_CLEAR_ACTIVE`` is high from A + 1 to D
