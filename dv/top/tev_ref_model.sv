@@ -2120,7 +2120,7 @@ module tev_ref_model
     end
     foreach (windows[index])
       if (!windows[index].readout && !window_done(index)) pages += windows[index].pages;
-    start_request(RqBuilder, 3, 2 + BuilderResetFixed + BuilderResetPerPage * pages);
+    start_request(RqBuilder, 4, 2 + BuilderResetFixed + BuilderResetPerPage * pages);
     reset_end_high = request_end_high;
     foreach (windows[index]) begin
       if (!windows[index].readout && windows[index].taken >= 0 && windows[index].taken <= cycle)

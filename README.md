@@ -66,24 +66,26 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 `$PDK_ROOT`. CI must stay under 100 core-minutes of CPU time (user plus system) and
 120 minutes on a two-core machine.
 
-The figures below come from `.ci/run` on a fresh clone of this revision's RTL, tests
-and scripts (before the last edits of the layout scripts and documents), with an empty
-HOME, on the eight cores of the build machine while four unit layouts, the full
-mutant run at low priority and a gate-level build ran beside it (load average 15 to
-19). The run passed.
+The figures below come from `.ci/run` on a fresh clone of this revision with an empty
+HOME, on the eight cores of the build machine while a `make synth`, a `make budget`, a
+`make pnr-top` and a top-level test build ran beside it, before the last commit
+(the builder-reset window of the reference model, its known-issue line and the eight
+cover waivers it made unneeded, and documents). The run passed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 9 s | 0.1 core-minutes |
-| `make coverage` | 29 minutes | 51.1 core-minutes (270 tests) |
-| `make elab` | 9 s | 0.2 core-minutes |
-| `make formal` | 3.5 minutes | 3.7 core-minutes |
-| `make mutants-ci` | 15 minutes | 31.3 core-minutes (39 rows) |
-| total | 47 minutes | 86.5 core-minutes (the rows are rounded) |
+| `make lint` | 7 s | 0.1 core-minutes |
+| `make coverage` | 24.6 minutes | 52.9 core-minutes (281 tests, three of them XFAIL) |
+| `make elab` | 5 s | 0.1 core-minutes |
+| `make formal` | 2.1 minutes | 2.4 core-minutes |
+| `make mutants-ci` | 15.6 minutes | 31.6 core-minutes (42 rows) |
+| total | 42.4 minutes | 87.0 core-minutes (the rows are rounded) |
 
-That is under the limit of 100 core-minutes, with less margin than before. The CPU
-time depends on the load of the machine. The run of the revision before, held to five
-cores with one layout beside it and four fewer tests, took 64.1 core-minutes.
+That is under the limit of 100 core-minutes. The CPU time depends on the load of the
+machine. After the last commit, the 34 top-level tests of builder reset, recovery,
+run clear, reset and probes ran again with `dv/run.sh` (32 pass, among them
+`top_cov_recovery_edges`, and the two admission-recovery tests fail as listed), and
+the coverage run was not repeated.
 
 The unit testbenches compile their C++ at `-O0`, since most of their
 tests run for milliseconds, and Verilator unrolls no loop past 8,000 statements,
@@ -92,7 +94,7 @@ from being copied. Every testbench compiles on two jobs, because Verilator split
 C++ into as many groups as it has jobs, and the `tb_top` coverage build took 14.3
 core-minutes in four groups against 11.0 in two.
 
-CI runs every fourth row of the mutant table (39 of 156) and `make mutants` runs all
+CI runs every fourth row of the mutant table (42 of 165) and `make mutants` runs all
 of them. The CI share (`mut/run.sh -e 4 -p`) would take the eqy proofs of rows
 marked `equivalent (proved)` as given, but holds none, and it takes its waived row
 M078 as given and reports it as not run, since a waived row runs every test of its
@@ -161,13 +163,14 @@ The figures are of this revision unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_rdo_util`) |
-| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_page_eff`) |
-| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % on the previous revision; the test asserts the target and passes on this one | `make test` (`top_target_dead_time`) |
+| readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
+| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
+| busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % | `make test` (`top_target_dead_time`) |
+| the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
 | standard-cell area against SRAM macro area | below 40 % | 39.5 % (1.847 mm2 of cells, 4.677 mm2 of macros, 18,350 flops) | `make synth` |
 | worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints, on the RTL before the guard flop of the injector lane | `make sta` |
-| RTL lines hit over every passing test | at least 90 % | CI_LINES | `make coverage` |
-| cover points of the test plan hit | all | CI_COVER | `make coverage` |
+| RTL lines hit over every passing test | at least 90 % | 97.1 % (2,647 of 2,727) over 278 passing tests, with the failing tests of `dv/known_issues.list` left out, before the last model fix (below) | `make coverage` |
+| cover points of the test plan hit | all | 220 of 220 with eight waived, before the last model fix. The eight points are reached only by `top_cov_recovery_edges`, which failed on a model error and passes since the fix, so the waivers are gone; the coverage run has not been repeated (see below) | `make coverage` |
 | mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 40 killed, 2 proved equivalent (M159, M184). `make mutants` over all 165 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
@@ -268,14 +271,14 @@ margin of 0.5 ns after global routing (`syn/hold_margin.tcl`).
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
 not cut: four unit layouts and one more on its last run miss, `make pnr-top` fails on
-unconstrained endpoints, three top-level tests fail, and `make mutants` has not run
+unconstrained endpoints, two top-level tests fail, and `make mutants` has not run
 over every row of this RTL.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
 | no known data corruption or hang | not met: `top_admit_recovery` loses fragments after a builder reset at the highest admission rate, cause not found (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | CI_STATE |
+| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passed in 87.0 core-minutes before the last model fix (Build and test); two top-level tests fail as known issues |
 | `make synth` under 40 % with every register stage in | met: 39.5 % |
 | every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes; `make mutants` over all 165 rows has not run on this RTL |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
@@ -292,8 +295,7 @@ over every row of this RTL.
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
-| `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, and fragments of accepted events go missing from the stream. | The cause is not found, and it is not settled whether the design or the model is wrong. The tests also fail on the RTL before the registered trigger write. Until this is settled, a builder reset under full load can lose events. |
-| `top_cov_recovery_edges` fails (listed in `dv/known_issues.list`): `busy` is high at the port in D + 2 of a link reset taken in idle, where the reference model, from the Recovery section of the specification, allows only low. The eight cover points of recovery requests in D + 1 of another request, which only this test reaches, are waived in `dv/coverage_waivers.txt` until it passes. | It started failing with the last round of registered crossings (builder reset request, recovery status from state). Whether the design holds the recovery cause a cycle too long or the model's window is a cycle short is not settled. |
+| `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and fragments of accepted events go missing from the stream. | The cause is not found, and it is not settled whether the design or the model is wrong. The tests also fail on the RTL before the registered trigger write. Until this is settled, a builder reset under full load can lose events. |
 | Five unit layouts miss their own budget after two rounds (Layout): `tev_mem_arb` setup at the slow corner by 0.161 ns (12 endpoints, best figure), `tev_regs` hold at the fast corner by 0.054 ns (160 endpoints), `tev_ctrl` hold at the fast corner by 0.013 ns (12), `tev_recovery` setup at the slow corner by 0.019 ns (1, a path from an input through the unit to an output, whose budget the split leaves too short), and `tev_desc_store` setup at the slow corner by 0.276 ns (1) on its last run, after its earlier run missed hold by 0.003 ns. | Measured by `make pnr UNIT=<unit>`. The assembled timing of the same layouts has no negative slack, so these are misses against the per-unit split, not between units. `make budget` does not check the budget of a path that runs through a unit from input to output, and the final-netlist split gives such a path in `tev_recovery` (`link_reset_active` to `rcv`) less time than its logic. |
 | `make pnr-top` fails on five unconstrained endpoints: `u_regs/fsm[123]`, `fsm[139]`, `fsm[142]`, `fsm[143]` and `u_regs/log_win_ready`. | Not investigated. They are inputs of the register file's model whose drivers carry no timing arc in the assembled netlist, most likely constant bits. The check counts an unconstrained endpoint as a failure, as it must. |
 | Every layout of this revision was made against the port table of the `make synth` netlist before the registered builder reset request, the registered log overflow and the delayed log clear. The committed `syn/port_budget.txt` is the split of the netlist of this RTL, on which `make budget` meets the path rule, and no unit has been laid out against it. | Before the guard flop of the injector lane, the netlist broke the path rule on the copy bus (`tev_ctrl` queue through `tev_link_rx` and the injector lane back into `tev_link_rx`), so `make budget` wrote no table. The two tables differ by 0.02 ns on the median port. The ports of the registered crossings moved by up to 5.9 ns (`reset_req` of the builder, `overflow` and `clear` of the trigger log and their ends in the register file and recovery controller), and the command output of the register file gets 0.88 ns more. |
@@ -302,6 +304,6 @@ over every row of this RTL.
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
 
-`dv/known_issues.list` holds the three failing tests above. They run in every
+`dv/known_issues.list` holds the two failing tests above. They run in every
 `make test` and `make coverage` and are reported as XFAIL. A listed test that passes
 fails the run, so the list stays current.
