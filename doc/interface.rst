@@ -263,6 +263,13 @@ and the header can be given up as stray. This can happen only when its HEADER
 arrives no later than the third cycle after that close. Otherwise the header is
 decided as above.
 
+When a header ahead by one is given up as stray for a missing copy, the expected
+event either stays expected or closes with MISSING in the cycle of that check.
+
+A check that waits for a copy is decided with the events as they stand when the copy
+arrives, so an event in front can reach its deadline meanwhile and change the
+outcome.
+
 A HEADER always ends whatever the link is doing. An open section closes with flag
 NO_END, also when it is being consumed after the cap or a reject. A stray header
 being consumed is abandoned. The HEADER is then processed as above. A HEADER whose
@@ -283,9 +290,11 @@ once as a stray word (``LINK_ERR[n][6]``). These are:
 * every word during a link reset, and after it up to the next HEADER.
 
 Words consumed inside a recognised section (after the cap, after a reject, or
-between the END words) are not stray. A header found stray by a waiting check is
-counted together with the words it held, at one count a cycle, so these counts can
-reach ``LINK_ERR`` up to sixteen cycles late.
+between the END words) are not stray. The counts of a header found stray by a
+waiting check, and of the words it held, are paid at one a cycle together with every
+other stray count. While stray words arrive in every cycle the owed counts stay
+behind, and each later stray word is counted late by as many cycles as counts are
+owed, until a cycle without a stray word. No count is lost.
 
 Payload and end
 ~~~~~~~~~~~~~~~
@@ -342,7 +351,9 @@ the link stops storing, consumes words up to the END pair and closes the section
 with what it stored before the reject. A rejected event's header is still
 recognised, so its data never counts as stray. If the reject is known before the
 header is checked, nothing is stored and the section closes with length 0 on its END
-pair.
+pair. A link stores no payload word presented in or after the cycle in which the
+reject is acted on, which is the cycle after an L2R is presented or the cycle in
+which an L2 timeout is found.
 
 Disabled link
 ~~~~~~~~~~~~~
@@ -600,7 +611,8 @@ L1A (see Timeout).
 
 An L0 that is refused or dropped has no event. Its later decisions are orphans and
 its link data is stray. A halt holds ``busy`` with cause *halt* until software
-writes ``CMD.HALT_CLEAR``. Trigger messages are still processed during a halt.
+writes ``CMD.HALT_CLEAR`` (see Recovery). Trigger messages are still processed
+during a halt.
 
 Log entries
 ~~~~~~~~~~~
@@ -681,7 +693,7 @@ has been entered in the log. ``busy`` is the OR of these causes, each visible in
      - ``RUN_EN`` clear, ``FORCE_BUSY`` set, or free-list fill not done
    * - 4
      - recovery
-     - a builder reset or link reset is in progress
+     - a builder reset, link reset or run clear is in progress
 
 The *counts after cycle n* are the free slots and available pages with every L0,
 L1 decision and timeout acted on, and every section close, page free and slot
@@ -749,19 +761,19 @@ of its payload, and it may read them while the fragment before it is still on th
 stream. These reads return no page and do not count in the 64 words.
 
 The builder takes the commands in queue order. It takes none while it is held in
-reset, by ``rst_n`` or a run clear, or in the first cycle after that. It takes a discard no later than the latest
-of these: 48 cycles after its event is complete, the cycle in which it has
-taken the command before it, and the end of the last builder reset. It has taken a
-readout at the latest in the cycle in which the first word of its fragment is
-transferred.
+reset, by ``rst_n`` or a run clear, or in the first cycle after that. It takes a
+discard no later than the latest of these: 48 cycles after its event is complete, the
+latest return of the slot of the command before it (see the table), and the end of
+the last builder reset. It has taken a readout at the latest in the cycle in which
+the first word of its fragment is transferred.
 
 Each L0 is judged against ``busy`` as it was in the cycle in which the L0 is
-presented. It counts in ``L0_WHILE_BUSY`` if ``busy`` was high in that cycle. The
-*busy age* of that cycle is the number of cycles with ``bc_strobe`` high from the
-cycle in which ``busy`` rose up to, but not including, the cycle of the L0, and the
-L0 is an L0_BUSY violation if the busy age is more than ``REACTION_TIME``. For
-example, with ``REACTION_TIME`` at 0, an L0 in the cycle in which ``busy`` rises is
-absorbed, and the next L0 one bunch later is a violation.
+presented, for ``L0_WHILE_BUSY`` and for the L0_BUSY check. The *busy age* of that
+cycle is the number of cycles with ``bc_strobe`` high from the cycle in which
+``busy`` rose up to, but not including, the cycle of the L0, and the L0 is an
+L0_BUSY violation if the busy age is more than ``REACTION_TIME``. For example, with
+``REACTION_TIME`` at 0, an L0 in the cycle in which ``busy`` rises is absorbed, and
+the next L0 one bunch later is a violation.
 
 The reserves cover the L0s that the central trigger can still send after ``busy``
 rises. With L0s at least one bunch apart, an L0 that is not an L0_BUSY violation is
@@ -833,8 +845,9 @@ and ``rdo_word.last`` on its last.
      - link 0 to 11: ``{flags[7:0], 12'h000, length[11:0]}`` if the link is in the
        mask, else zero
 
-The trigger status bits are listed with the violations: bit 0 L1 outside its window,
-bit 1 L2 outside its window, bit 2 event counter out of sequence, bit 3 L0 while busy.
+The cluster and the class mask are those of the L0. The trigger status bits are
+listed with the violations: bit 0 L1 outside its window, bit 1 L2 outside its window,
+bit 2 event counter out of sequence, bit 3 L0 while busy.
 The length is the number of payload words stored.
 
 After the header come the sections of the links in the mask, in link order. The
@@ -986,7 +999,10 @@ in cycle D. From D + 1, ``STATUS.RECOVERY_BUSY`` is low and the done bit of
 ``IRQ_STATUS`` is set, so software that reads ``RECOVERY_BUSY`` low also finds the
 bit set. For a link reset, a builder reset and a run clear, the recovery controller
 raises busy cause *recovery* from A + 1 to D, and the cause reaches ``busy`` and
-``STATUS.BUSY_CAUSES`` through the busy register like every other cause.
+``STATUS.BUSY_CAUSES`` through the busy register like every other cause. During a run
+clear the busy register is in the control path, which is held in reset from A + 3 to
+A + 5, so ``STATUS.BUSY_CAUSES`` reads only *forced* (``0x08``) from A + 3 to A + 6 and
+``DT_RECOVERY`` does not count those cycles. ``busy`` stays high.
 
 .. list-table::
    :header-rows: 1
@@ -1011,7 +1027,8 @@ raises busy cause *recovery* from A + 1 to D, and the cause reaches ``busy`` and
      - the first cycle in which ``STATUS.FILL_DONE`` is high again
      - ``RUN_CLEAR_DONE``
    * - ``CMD.HALT_CLEAR``
-     - the halt is cleared as described under Violations
+     - ``STATUS.HALTED``, busy cause *halt* and ``busy`` fall in A + 2, unless a
+       halting entry made in A + 1 keeps the run halted
      - A + 1
      - none
 
@@ -1041,8 +1058,10 @@ The fill after a run clear takes 514 cycles from A + 6, as after reset, so D is
 exactly A + 520, whatever the readout stream does. Trigger messages and link words
 presented from A + 2 to D - 1 are ignored, and those presented in D are taken. A
 message presented in A + 1 may be taken or ignored, and an event that it starts is
-dropped with the others. The first L0 after a run clear is never an EVT_SEQUENCE
-violation. ``busy`` is high from A + 2 and stays high at least until D + 1.
+dropped with the others. The counts of words presented in A + 1, and of the closes
+they make, may be lost before the counters are cleared at D. The first L0 after a run
+clear is never an EVT_SEQUENCE violation. ``busy`` is high from A + 2 and stays high
+at least until D + 1.
 
 Configuration registers, ``IRQ_STATUS`` and ``IRQ_ENABLE``, the entries of the
 trigger log, the snapshot registers and the pattern RAMs are kept. A pattern
@@ -1431,8 +1450,8 @@ A section is sent one word a cycle:
    IDLE IDLE words (``16'h0000`` with ``ctrl`` set);
 #. two END words ``16'h2000``.
 
-The fields of ``INJ_CTRL[n]`` are sampled in the cycle in which the lane starts a
-section and hold for the whole section. Setting ``SELF_TEST`` replaces ``link_in[n]``
+The fields of ``INJ_CTRL[n]`` are sampled in the cycle before the lane sends the
+HEADER and hold for the whole section. Setting ``SELF_TEST`` replaces ``link_in[n]``
 at once, and a section in progress on the link input is cut off. Clearing it during
 a played section takes effect after the last word of the section. When ``SELF_TEST``
 is set, the lane plays the expected event of that time, even if the link input has
@@ -1471,6 +1490,9 @@ lane. It sends the whole section as a front end would, the receiver stores nothi
 after the reject and closes the section on its END pair (see Reject), and the event
 is discarded without a fragment. With DROP_END the rejected section closes at its
 link deadline instead.
+
+A link reset does not pause the lane of that link, so a section that the lane sends
+while its link is in reset is discarded like any word at the link.
 
 Pattern RAM
 ~~~~~~~~~~~
@@ -1664,8 +1686,8 @@ accesses are the only ones with more than one wait state.
 
 ``PSLVERR`` is set, and a write has no effect, for an address that is not listed, a
 write with ``PSTRB`` other than ``4'b1111``, a write to a read-only register, a
-write to a locked register while it is locked, and a refused recovery request (see
-Recovery). ``PPROT`` is ignored. Reads of unused
+write to a locked register while it is locked, a refused ``LINK_CAP`` value, and a
+refused recovery request (see Recovery). ``PPROT`` is ignored. Reads of unused
 bits return zero.
 
 *Locked* registers can be written only while ``CTRL.RUN_EN`` is clear and
@@ -1809,13 +1831,15 @@ and clears ``STATUS.RUN_IDLE`` only in A1. A recovery request is refused by
      - L0_WHILE_BUSY
      - RO
      - 0
-     - L0 messages received while ``busy`` was high
+     - L0 messages that pass the BAD_TYPE and CLUSTER checks, received while ``busy``
+       was high
    * - 0x080
      - ACQ_LAST
      - RO
      - 0
-     - [15:0] cycles from L1A to the last section close, of the event last handed to the
-       builder, stopping at 0xFFFF
+     - [15:0] cycles of the event last handed to the builder, from the second cycle
+       after its L1A is presented to the arrival of the record of its last section
+       close, which is at most 48 cycles after that close, stopping at 0xFFFF
    * - 0x084
      - ACQ_MAX
      - RO
@@ -1861,7 +1885,8 @@ and clears ``STATUS.RUN_IDLE`` only in A1. A recovery request is refused by
      - LINK_CAP[n]
      - locked
      - 1024
-     - cap of link n in 16-bit words; a written value outside 1 to 2048 is refused
+     - [11:0] cap of link n in 16-bit words; a write whose whole 32-bit value is
+       outside 1 to 2048 is refused
    * - 0x240 + 4n
      - BC_OFFSET[n]
      - locked
@@ -1877,7 +1902,8 @@ and clears ``STATUS.RUN_IDLE`` only in A1. A recovery request is refused by
      - LINK_ERR[n][k]
      - RO
      - 0
-     - link n counter k, 16 bits, saturating: 0 sections, 1 truncated, 2 timeout,
+     - link n counter k, 16 bits, saturating: 0 sections (every close of an event in
+       the link's mask, with or without a section), 1 truncated, 2 timeout,
        3 missing, 4 no END, 5 header bunch mismatch, 6 stray words, 7 code-error words
    * - 0x2000 + 8r
      - LOG_ROW_LO[r]
@@ -1927,23 +1953,25 @@ and clears ``STATUS.RUN_IDLE`` only in A1. A recovery request is refused by
 
 Reads of write-only registers return zero without an error. The command bits of
 ``CMD`` and ``LINK_RESET`` act in the cycle after the access phase of their write.
-``IRQ_STATUS.HALT`` is set when the run halts, and ``BUILDER_RESET_DONE``,
-``LINK_RESET_DONE`` and ``RUN_CLEAR_DONE`` when the corresponding request is done
-(see Recovery). ``IRQ_STATUS.VIOLATION`` is set by every violation counted in
-``VIOL_COUNT``, ``LINK_ERROR`` by any link counter other than *sections*, and
-``LOG_OVERFLOW`` whenever the trigger log drops an entry with its write queue full. ``irq`` is high while any
-bit of ``IRQ_STATUS & IRQ_ENABLE`` is set. The 32-bit counters wrap, and every
-counter, ACQ and RDO figures included, is cleared by ``CMD.COUNTER_CLEAR`` and at
-the end of a run clear. The dead-time counters count in every cycle, also while the
+``IRQ_STATUS.HALT`` is set in the cycle in which ``STATUS.HALTED`` rises, and
+``BUILDER_RESET_DONE``, ``LINK_RESET_DONE`` and ``RUN_CLEAR_DONE`` when the
+corresponding request is done (see Recovery). ``IRQ_STATUS.VIOLATION`` is set by
+every violation counted in ``VIOL_COUNT``, ``LINK_ERROR`` by any link counter other
+than *sections*, and ``LOG_OVERFLOW`` whenever the trigger log drops an entry with
+its write queue full. ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is
+set. The 32-bit counters wrap, and every counter, ACQ and RDO figures included, is
+cleared by ``CMD.COUNTER_CLEAR`` and at the end of a run clear. The dead-time counters count in every cycle, also while the
 run is stopped. A counter that is incremented in the cycle of a clear reads zero
-after it. A stray word or a stored code-error word presented at a link port in cycle
-*n* is counted in cycle *n + 2*. So a ``CMD.COUNTER_CLEAR`` write with its access
-phase in A1 clears the count of a word presented in A1 - 1 and keeps that of a word
-presented in A1, and a run clear keeps the count of a word presented in its cycle D.
-A trigger message presented in cycle *n* makes the counts found on its arrival
-(``L0_WHILE_BUSY`` and its violations) in cycle *n + 1*, so ``CMD.COUNTER_CLEAR``
-clears those of a message presented in A1 and keeps those of one presented in A1 + 1.
-The counts of a header found stray by a waiting check come later (see Stray words).
+after it. A stored code-error word presented at a link port in cycle *n* is counted
+in cycle *n + 2*, and so is a stray word while no stray counts are owed (see Stray
+words). So a ``CMD.COUNTER_CLEAR`` write with its access phase in A1 clears the count
+of a word presented in A1 - 1 and keeps that of a word presented in A1, and a run
+clear keeps the count of a word presented in its cycle D. The TRUNCATED and
+bunch-mismatch counts of a section are made between the cycle in which the flag
+becomes known and the close of the section. A trigger message presented in cycle *n*
+makes its violation counts in cycle *n + 1* and its ``L0_WHILE_BUSY`` count in cycle
+*n + 2*, so ``CMD.COUNTER_CLEAR`` clears the violation counts of a message presented
+in A1 and the ``L0_WHILE_BUSY`` count of an L0 presented in A1 - 1.
 In every cycle ``DT_TOTAL`` adds one if ``busy`` is high at the port in that cycle,
 and each cause counter adds one if its bit of ``STATUS.BUSY_CAUSES`` is high in that
 cycle, so a read returns the cycles up to the end of its setup phase S.
@@ -1964,9 +1992,10 @@ Where requests meet
 
    * - requests
      - outcome
-   * - an APB write of ``CMD.HALT_CLEAR`` and a halting violation in the same cycle
+   * - a halting entry made in cycle A + 1 of a ``CMD.HALT_CLEAR`` write
      - the run stays halted
-   * - an APB W1C of an ``IRQ_STATUS`` bit and a new event for that bit in the same cycle
+   * - an APB W1C of an ``IRQ_STATUS`` bit and a new event for that bit counted in the
+       access cycle A1 of the W1C
      - the bit stays set
    * - an L0 and a section close, page free or acknowledge in the same cycle
      - the L0 sees the counts after them
