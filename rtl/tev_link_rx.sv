@@ -66,17 +66,25 @@ module tev_link_rx #(
   logic                adv;  // closes the expected event
 
   // EXPECTED EVENT COPIES
-  // Copy j holds the queue position of parity j among the expected event and the one
-  // after it. A close leaves the copy of the next event in place, and the freed copy
-  // waits for the event after that on the MEC's bus. Loads do not depend on this
-  // cycle's close, so an event on the bus for two positions ahead is missed in the
-  // cycle of a close and asked for again. One copy loads a cycle, from the asked-for
-  // event if this link can use it and else from the accepted one, so one aligner
-  // serves both. An accepted event missed that way is asked for on the bus, where
-  // the rotation takes it in the next cycle, being the index after the one just
-  // loaded.
+  // The copies are kept for the window, the first event from the expected one on
+  // that the link will compare a header with, and for the event after it. Copy j
+  // holds the queue position of parity j among these two. Events that close without
+  // a section need no copy, so the window steps past them one a cycle, and it steps
+  // past the expected event once that event's section is open, so the copies of the
+  // next section's event come while the open section is still arriving. A step
+  // leaves the copy of the next event in place and frees the other. Loads do not
+  // depend on this cycle's step, so an event on the bus for two positions ahead is
+  // missed in the cycle of a step and asked for again. One copy loads a cycle, from
+  // the asked-for event if this link can use it and else from the accepted one, so
+  // one aligner serves both. An accepted event missed that way is asked for on the
+  // bus, where the rotation takes it in the next cycle, being the index after the
+  // one just loaded.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
+
+  // section states of tev_link_parse, as in its fsm output
+  localparam logic [2:0] ParseBody = 3'd3;
+  localparam logic [2:0] ParseEnd2 = 3'd4;
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
@@ -85,30 +93,55 @@ module tev_link_rx #(
     tev_pkg::bc_cnt_t  bc;
   } copy_t;
 
-  ptr_t                    at;  // queue position of the expected event
-  logic                    load_odd;  // parity of the loaded position
-  ptr_t                    load_ahead;
-  logic                    load_near;
-  ptr_t                    bus_at;
-  ptr_t                    bus_ahead;
-  logic                    bus_use;
-  ptr_t                    accept_at;
-  ptr_t                    accept_ahead;
-  logic                    accept_use;
-  logic             [ 1:0] loaded;
-  logic             [ 1:0] load;
-  copy_t                   copy                                        [2];
-  tev_pkg::slot_t          exp_slot;
-  logic             [12:0] bc_sum;
-  tev_pkg::bc_cnt_t        bc_wrap;
-  copy_t                   load_copy;
+  ptr_t                                at;  // queue position of the expected event
+  ptr_t                                win;  // queue position of the window
+  logic                                section_open;  // header check done, not closed
+  logic                                win_queued;
+  tev_pkg::slot_t                      win_slot;
+  logic                                win_skip;
+  logic                                step;
+  logic                                at_window;  // the window is the expected event
+  logic                                next_window;  // the window is the event after it
+  logic                                load_odd;  // parity of the loaded position
+  ptr_t                                load_ahead;
+  logic                                load_near;
+  ptr_t                                bus_at;
+  ptr_t                                bus_ahead;
+  logic                                bus_use;
+  ptr_t                                accept_at;
+  ptr_t                                accept_ahead;
+  logic                                accept_use;
+  logic             [             1:0] loaded;
+  logic             [             1:0] load;
+  copy_t                               copy                                             [2];
+  tev_pkg::slot_t                      exp_slot;
+  logic             [Cfg.NumSlots-1:0] slot_skip;
+  logic             [            12:0] bc_sum;
+  tev_pkg::bc_cnt_t                    bc_wrap;
+  copy_t                               load_copy;
+
+  // WINDOW
+  // The parser's state flops tell an open section, so the window leaves the
+  // expected event in the cycle after the check that opens its section.
+  assign section_open = !fsm[3] && (fsm[2:0] == ParseBody || fsm[2:0] == ParseEnd2);
+
+  for (genvar s = 0; s < Cfg.NumSlots; s++) begin : g_slot_skip
+    assign slot_skip[s] = !exp.enabled[s] || exp.timed_out[s];
+  end
+
+  assign win_queued = win != ptr_t'(exp.tail);
+  assign win_slot = tev_pkg::slot_t'(exp.slots[win[IndexWidth-1:0]]);
+  assign win_skip = win_queued && slot_skip[win_slot];
+  assign at_window = win == at;
+  assign next_window = win == at + 1'b1;
+  assign step = at_window ? (adv || section_open) : win_skip;
 
   // SOURCE
   assign bus_at = ptr_t'(exp.load_pos);
-  assign bus_ahead = bus_at - at;
+  assign bus_ahead = bus_at - win;
   assign bus_use = exp.load_valid && bus_ahead < ptr_t'(2) && !loaded[bus_at[0]];
   assign accept_at = ptr_t'(exp.tail) - 1'b1;
-  assign accept_ahead = accept_at - at;
+  assign accept_ahead = accept_at - win;
   assign accept_use = exp.accept_valid && accept_ahead < ptr_t'(2) && !loaded[accept_at[0]];
 
   assign load_odd = bus_use ? bus_at[0] : accept_at[0];
@@ -137,30 +170,37 @@ module tev_link_rx #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at     <= '0;
+      win    <= '0;
       loaded <= '0;
     end else begin
       for (int unsigned j = 0; j < 2; j++) begin
-        loaded[j] <= (loaded[j] || load[j]) && !(adv && at[0] == (j == 1));
+        loaded[j] <= (loaded[j] || load[j]) && !(step && win[0] == (j == 1));
       end
       if (adv) begin
         at <= at + 1'b1;
+      end
+      if (step) begin
+        win <= win + 1'b1;
       end
     end
   end
 
   assign exp_slot = tev_pkg::slot_t'(exp.slots[at[IndexWidth-1:0]]);
 
+  // The parser sees a copy only while it is that of the expected event or of the
+  // event after it.
   always_comb begin
-    cur            = '0;
-    cur.valid      = at != ptr_t'(exp.tail);
-    cur.slot       = exp_slot;
-    cur.enabled    = exp.enabled[exp_slot];
-    cur.timed_out  = exp.timed_out[exp_slot];
-    cur.rejected   = exp.rejected[exp_slot];
-    cur.next_valid = cur.valid && at + 1'b1 != ptr_t'(exp.tail);
-    cur.copy       = at[0];
-    cur.ready      = loaded[at[0]] || (load_near && load_ahead == '0);
-    cur.loaded     = loaded;
+    cur                = '0;
+    cur.valid          = at != ptr_t'(exp.tail);
+    cur.slot           = exp_slot;
+    cur.enabled        = exp.enabled[exp_slot];
+    cur.timed_out      = exp.timed_out[exp_slot];
+    cur.rejected       = exp.rejected[exp_slot];
+    cur.next_valid     = cur.valid && at + 1'b1 != ptr_t'(exp.tail);
+    cur.copy           = at[0];
+    cur.ready          = at_window && (loaded[at[0]] || (load_near && load_ahead == '0));
+    cur.loaded[at[0]]  = at_window && loaded[at[0]];
+    cur.loaded[!at[0]] = (at_window || next_window) && loaded[!at[0]];
     for (int unsigned j = 0; j < 2; j++) begin
       cur.evt[j] = copy[j].evt;
       cur.bc[j]  = copy[j].bc;
@@ -169,9 +209,9 @@ module tev_link_rx #(
 
   always_comb begin
     pos           = '0;
-    pos.pos       = tev_pkg::queue_pos_t'(at);
-    pos.need_exp  = !loaded[at[0]];
-    pos.need_next = !loaded[!at[0]];
+    pos.pos       = tev_pkg::queue_pos_t'(win);
+    pos.need_exp  = !loaded[win[0]];
+    pos.need_next = !loaded[!win[0]];
   end
 
   // PARSER
@@ -264,17 +304,26 @@ module tev_link_rx #(
   assert property (adv |-> cur.valid)
   else $error("tev_link_rx: close without an expected event");
 
+  // The window never passes an event that the link will compare a header with, so
+  // the copies are those of the expected event whenever a header is compared.
+  assert property (win - at <= ptr_t'(exp.tail) - at)
+  else $error("tev_link_rx: window outside the queue or behind the expected event");
+
+  assert property (cur.valid && cur.enabled && !cur.timed_out && !section_open |-> at_window)
+  else $error("tev_link_rx: window left an expected event whose section is not open");
+
   // A copy is loaded only with the position it stands for, and a loaded copy stays
   // that of a queued event.
   for (genvar j = 0; j < 2; j++) begin : g_copy_checks
-    assert property (load[j] |-> load_ahead == ptr_t'(at[0] != (j == 1)))
+    assert property (load[j] |-> load_ahead == ptr_t'(win[0] != (j == 1)))
     else $error("tev_link_rx: copy %0d loaded with another position", j);
 
-    assert property (loaded[j] && at[0] != (j == 1) |-> cur.next_valid)
+    assert property (loaded[j] && win[0] != (j == 1) |-> win_queued &&
+                     win + 1'b1 != ptr_t'(exp.tail))
     else $error("tev_link_rx: copy %0d of a next event that is not queued", j);
 
-    assert property (loaded[j] && at[0] == (j == 1) |-> cur.valid)
-    else $error("tev_link_rx: copy %0d of an expected event that is not queued", j);
+    assert property (loaded[j] && win[0] == (j == 1) |-> win_queued)
+    else $error("tev_link_rx: copy %0d of a window event that is not queued", j);
   end
 
 endmodule

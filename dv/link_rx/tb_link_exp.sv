@@ -5,6 +5,7 @@ module tb_link_exp #(
     input logic clk,
     input logic rst_n,
     input logic [NumLinks-1:0] adv,
+    input logic [NumLinks-1:0] section_open,  // header check done, section not closed
     input tev_pkg::link_pos_t [NumLinks-1:0] pos,
     output tev_pkg::link_exp_t exp,
     input logic close_taken,  // a close was taken, its slot is free
@@ -20,6 +21,7 @@ module tb_link_exp #(
   bit slot_busy[NumSlots];
   int unsigned closes_taken;
   int unsigned advanced[NumLinks];  // queue index of each link's expected event
+  int unsigned window[NumLinks];  // queue index of the event each link keeps copies for
   bit bus_valid;
   int unsigned bus_event;
   bit accept_valid;
@@ -63,13 +65,14 @@ module tb_link_exp #(
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
 
-  // Events that the link asks for, the same rules as the controller's.
+  // Events that the link asks for, the same rules as the controller's, from the
+  // position the link reports.
   function automatic void add_wants(int unsigned link, ref int unsigned wants[$]);
     int unsigned at;
     bit          skip_now;
     bit          skip_next;
     int unsigned asked     [$];
-    at        = advanced[link];
+    at        = window[link];
     skip_now  = closes_at_once(at);
     skip_next = closes_at_once(at + 1);
     if (pos[link].need_exp && at < ev_queued && !skip_now) asked.push_back(at);
@@ -97,7 +100,10 @@ module tb_link_exp #(
       accept_valid <= 0;
       accept_event <= 0;
       asked_age.delete();
-      for (int unsigned link = 0; link < NumLinks; link++) advanced[link] <= 0;
+      for (int unsigned link = 0; link < NumLinks; link++) begin
+        advanced[link] <= 0;
+        window[link]   <= 0;
+      end
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
       int unsigned free_slot;
@@ -107,16 +113,23 @@ module tb_link_exp #(
       int unsigned oldest;
       int unsigned lowest;
       lowest = ev_queued;
+      // The link reports the first event from its expected one on that it compares a
+      // header with, or the one after the expected event once the expected event's
+      // section is open. It moves there one event a cycle.
       for (int unsigned link = 0; link < NumLinks; link++) begin
         int unsigned at;
+        bit          step;
         at = advanced[link];
+        if (window[link] == at) step = adv[link] || section_open[link];
+        else step = window[link] < ev_queued && closes_at_once(window[link]);
         if (adv[link]) begin
           if (at >= ev_queued) error($sformatf("link %0d: adv without an expected event", link));
           at++;
           advanced[link] <= at;
         end
+        if (step) window[link] <= window[link] + 1;
         if (at < lowest) lowest = at;
-        if (int'(pos[link].pos) != int'(advanced[link] % PosCount))
+        if (int'(pos[link].pos) != int'(window[link] % PosCount))
           error($sformatf("link %0d: position off the model", link));
       end
       ev_advanced <= lowest;
