@@ -75,10 +75,8 @@ module tev_link_parse #(
   state_e              state_next;
   logic                check;  // header check waiting, section words held
   logic                check_next;
-  logic                found;  // header's event now expected, or link reset drained
+  logic                found;  // section close held back a cycle, or link reset drained
   logic                found_next;
-  logic                found_bc_ok;
-  logic                found_bc_ok_next;
   logic                storing;
   logic                storing_next;
   logic         [ 7:0] header_evt_high;
@@ -161,6 +159,7 @@ module tev_link_parse #(
   logic           bc_is_expected;
   logic           bc_is_next;
   logic           skip;  // the expected event closes without a section
+  logic           open_rejected;  // the event of the section that the check opens
 
   assign bunch_word = in_data[11:0];
   assign bunch_ok = in_data[15:12] == 4'h0 && bunch_word < orbit_len;
@@ -196,6 +195,9 @@ module tev_link_parse #(
   logic             open_bc_mismatch;
   logic             skip_close;
   logic             missing_close;
+  logic             ahead;  // header ahead by one, the next event's section opens
+  logic             close_later;  // the opened section ends, and closes in the next cycle
+  logic             section_end;
   logic             abandon;  // a waiting check gives up, its header is stray
   sec_len_t         base_len;  // section after the check of this cycle
   crc_t             base_crc;
@@ -209,8 +211,7 @@ module tev_link_parse #(
   always_comb begin
     state_next       = state;
     check_next       = check;
-    found_next       = state == StReset && store_idle;
-    found_bc_ok_next = found_bc_ok;
+    found_next       = state == StReset && store_idle && !found;
     storing_next     = storing;
     check_words_next = check_words;
     held_code_next   = held_code;
@@ -221,6 +222,9 @@ module tev_link_parse #(
     adv              = 1'b0;
     skip_close       = 1'b0;
     missing_close    = 1'b0;
+    ahead            = 1'b0;
+    close_later      = 1'b0;
+    section_end      = 1'b0;
     abandon          = 1'b0;
     word_valid       = 1'b0;
     word_drop        = 1'b0;
@@ -242,14 +246,6 @@ module tev_link_parse #(
     if (checking && !reset_req) begin
       if (!header_ok) begin
         verdict = VerdictStray;
-      end else if (found) begin
-        if (skip) begin
-          skip_close = 1'b1;
-          verdict    = VerdictStray;
-        end else begin
-          verdict          = VerdictOpen;
-          open_bc_mismatch = !found_bc_ok;
-        end
       end else if (!exp.valid) begin
         verdict = VerdictStray;
       end else if (skip) begin
@@ -263,23 +259,25 @@ module tev_link_parse #(
       end else if (exp.next_valid && !next_known) begin
         verdict = VerdictWait;
       end else if (evt_is_next && bc_is_next) begin
-        // ahead by one
-        missing_close    = 1'b1;
-        found_next       = 1'b1;
-        found_bc_ok_next = 1'b1;
-        verdict          = VerdictWait;
+        // Ahead by one: the MISSING close is the close of this cycle, and the section
+        // opens for the event that becomes expected. That event is never past its
+        // deadline here, because deadlines come in queue order.
+        missing_close = 1'b1;
+        ahead         = 1'b1;
+        verdict       = exp.next_enabled ? VerdictOpen : VerdictStray;
       end else begin
         verdict = VerdictStray;
       end
-    end else if (!reset_req && skip &&
+    end else if (!reset_req && skip && !found &&
                  (state == StOut || state == StHeader1 || state == StHeader2)) begin
       skip_close = 1'b1;
     end
+    open_rejected = ahead ? exp.next_rejected : exp.rejected;
 
     // A confirmed check releases the held words, or drops them if the event is
     // already rejected, as if the reject had come before the header.
     if (check && verdict == VerdictOpen) begin
-      if (exp.rejected) begin
+      if (open_rejected) begin
         word_drop                  = sec_len != '0;
         base_len                   = '0;
         base_crc                   = tev_crc_pkg::Crc32Init;
@@ -410,8 +408,8 @@ module tev_link_parse #(
           end
         end else if (state == StOwed) begin
           // confirmed in this cycle: the section closes on its END pair
-          adv        = 1'b1;
-          check_next = 1'b0;
+          section_end = 1'b1;
+          check_next  = 1'b0;
           if (word_header) begin
             capture_header = 1'b1;
             state_next     = StHeader1;
@@ -421,17 +419,17 @@ module tev_link_parse #(
           end
         end else begin
           check_next = 1'b0;
-          if (exp.rejected) begin
+          if (open_rejected) begin
             storing_next = 1'b0;
           end
           if (word_header) begin
-            adv = 1'b1;
+            section_end = 1'b1;
             sec_flags_next[FLAG_NO_END] = 1'b1;
             capture_header = 1'b1;
             state_next = StHeader1;
           end else if (state == StEnd2 && word_end) begin
-            adv        = 1'b1;
-            state_next = StOut;
+            section_end = 1'b1;
+            state_next  = StOut;
           end else if (exp.timed_out) begin
             // A word in the cycle of the deadline is not stored.
             adv = 1'b1;
@@ -441,7 +439,7 @@ module tev_link_parse #(
           end else if (state == StBody) begin
             // A rejected event is the only case in which the check has just cleared
             // the length, so the stored length is used here.
-            if (word_payload && base_storing && !exp.rejected) begin
+            if (word_payload && base_storing && !open_rejected) begin
               if (sec_len == cap) begin
                 sec_flags_next[FLAG_TRUNCATED] = 1'b1;
                 storing_next = 1'b0;
@@ -470,6 +468,22 @@ module tev_link_parse #(
       end
     endcase
 
+    // A section that the check opens for the event after the expected one cannot
+    // close in the cycle of the MISSING close, so its close follows in the next cycle.
+    // Its END words enter the CRC as if it had closed now, so that the close line is
+    // out before a header right behind it can open a section.
+    if (section_end) begin
+      if (missing_close) begin
+        close_later = 1'b1;
+        found_next  = 1'b1;
+      end else begin
+        adv = 1'b1;
+      end
+    end
+    if (found && state != StReset) begin
+      adv = 1'b1;
+    end
+
     // Dropped held words were one stray header and the words after it.
     if (abandon) begin
       word_drop = sec_len != '0;
@@ -478,7 +492,7 @@ module tev_link_parse #(
 
     // A close with data adds the two END words to its CRC in the next two cycles,
     // while the following section is still in its header.
-    if (adv && !skip_close && !missing_close && sec_len_next != '0) begin
+    if ((close_later || (adv && !found && !skip_close && !missing_close)) && sec_len_next != '0) begin
       finish_next = 2'd1;
     end
     if (finish == 2'd1) begin
@@ -512,7 +526,11 @@ module tev_link_parse #(
 
   assign word_data = in_data;
   assign word_first = sec_len == '0;
-  assign word_hold = check && sec_len != '0 && verdict != VerdictOpen;
+  // After a header ahead by one the held words stay where they are until a word
+  // joins them, because the store flushes a partial line on a close while nothing is
+  // held, and that is wanted only when the opened section ends at once.
+  assign word_hold = check && sec_len != '0 &&
+      (verdict != VerdictOpen || (ahead && !close_later && !word_valid));
 
   assign reset_active = state == StReset && !found;
   assign fsm = {check, state};
@@ -546,7 +564,6 @@ module tev_link_parse #(
       state       <= StOut;
       check       <= 1'b0;
       found       <= 1'b0;
-      found_bc_ok <= 1'b0;
       storing     <= 1'b0;
       sec_len     <= '0;
       sec_flags   <= '0;
@@ -560,7 +577,6 @@ module tev_link_parse #(
       state       <= state_next;
       check       <= check_next;
       found       <= found_next;
-      found_bc_ok <= found_bc_ok_next;
       storing     <= storing_next;
       sec_len     <= sec_len_next;
       sec_flags   <= sec_flags_next;
@@ -660,8 +676,15 @@ module tev_link_parse #(
   assert property (finish != '0 |-> !word_valid)
   else $error("tev_link_parse: payload word while a close CRC is finished");
 
-  assert property (finish == 2'd1 |-> !adv || !close_data)
+  assert property (finish == 2'd1 && !found |-> !adv || !close_data)
   else $error("tev_link_parse: close with data while a close CRC is finished");
+
+  // A header ahead by one: one close a cycle, the next event's right after
+  assert property (close_later |=> adv && found)
+  else $error("tev_link_parse: section close held back by a MISSING close is lost");
+
+  assert property (found && state != StReset |-> !skip_close && !missing_close && !check)
+  else $error("tev_link_parse: second close in the cycle of a held-back close");
 
   assert property (capture_header |-> header_load)
   else $error("tev_link_parse: header word captured with its gate closed");
@@ -672,12 +695,17 @@ module tev_link_parse #(
   assert property (capture_bc |-> bc_load)
   else $error("tev_link_parse: bunch counter word captured with its gate closed");
 
-  // The close line takes the flags of the close with data two cycles before.
-  assert property (data_valid |-> $past(
+  // The close line takes the flags of the close with data two cycles before, or of
+  // the held-back close of the cycle before.
+  assert property (data_valid |-> ($past(
       adv && close_data, 2
   ) && data_flags == $past(
       close_flags, 2
-  ))
+  )) || ($past(
+      found && adv && close_data
+  ) && data_flags == $past(
+      close_flags
+  )))
   else $error("tev_link_parse: close line flags differ from the close");
 
   assert property (stray_total <= 6'((1 << DebtWidth) - 1) + 6'd1)

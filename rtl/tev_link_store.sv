@@ -79,7 +79,10 @@ module tev_link_store #(
 
   // ASSEMBLY REGISTER
   // One line of up to four words, or the close line of the section before. A finished
-  // line waits here while the FIFO is full, one more line of buffering.
+  // line waits here while the FIFO is full, one more line of buffering. A partial line
+  // is flushed by a close with data, and also by a close while no word is held: a
+  // section opened by a header ahead by one can end in the cycle of its MISSING close,
+  // and its own close comes a cycle later.
   link_word_t  [WordsPerLine-1:0] assembly_word;
   logic        [   LaneWidth-1:0] assembly_count;
   logic                           assembly_flushed;  // last line of a section, partial
@@ -137,7 +140,7 @@ module tev_link_store #(
       assembly_count   <= '0;
       assembly_flushed <= 1'b0;
       assembly_close   <= 1'b0;
-    end else if (close_push && close_data && assembly_count != '0) begin
+    end else if (close_push && (close_data || !word_hold) && assembly_count != '0) begin
       assembly_flushed <= 1'b1;
     end
   end

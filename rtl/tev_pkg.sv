@@ -238,17 +238,19 @@ package tev_pkg;
   // Expected event as the link sees it. Copy pos[0] holds the expected event and the
   // other copy the event after it, each valid while its loaded bit is set.
   typedef struct packed {
-    logic           valid;       // an L1-accepted event is pending for this link
+    logic           valid;          // an L1-accepted event is pending for this link
     slot_t          slot;
     logic           enabled;
     logic           timed_out;
     logic           rejected;
-    logic           next_valid;  // a second queue entry exists behind it
-    logic           copy;        // copy of the expected event
-    logic           ready;       // that copy is loaded or loads in this cycle
+    logic           next_valid;     // a second queue entry exists behind it
+    logic           next_enabled;   // mask bit and reject flag of that entry
+    logic           next_rejected;
+    logic           copy;           // copy of the expected event
+    logic           ready;          // that copy is loaded or loads in this cycle
     logic [1:0]     loaded;
     evt_cnt_t [1:0] evt;
-    bc_cnt_t [1:0]  bc;          // aligned by the link's bunch offset
+    bc_cnt_t [1:0]  bc;             // aligned by the link's bunch offset
   } link_cur_t;
 
   // SECTIONS AND DESCRIPTORS

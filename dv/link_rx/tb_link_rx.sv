@@ -119,7 +119,7 @@ module tb_link_rx;
         end
       end
       if (u_dut.u_parse.checking && u_dut.u_parse.header_ok && cur.valid && !u_dut.u_parse.skip &&
-          !u_dut.u_parse.found && (!u_dut.u_parse.exp_known ||
+          (!u_dut.u_parse.exp_known ||
           (cur.next_valid && !u_dut.u_parse.next_known && !u_dut.u_parse.evt_is_expected))) begin
         copy_waits++;
       end
@@ -187,10 +187,11 @@ module tb_link_rx;
       if (outstanding > max_outstanding) max_outstanding = outstanding;
       if (32'(fifo_level) > max_fifo_level) max_fifo_level = 32'(fifo_level);
       if (fsm[3]) wait_cycles++;
-      if (u_dut.u_parse.checking && !reset_req && u_dut.u_parse.header_ok &&
-          u_dut.u_parse.found && u_dut.u_parse.skip) begin
+      if (u_dut.u_parse.ahead && ev_timed_out[ev_advanced+1])
+        error("test sets a deadline out of queue order");
+      if (u_dut.u_parse.ahead && !cur.next_enabled) begin
         ahead_skips++;
-        if (u_dut.u_parse.sec_len != '0) skips_held++;
+        if (u_dut.u_parse.check && u_dut.u_parse.sec_len != '0) skips_held++;
       end
     end
   end
@@ -688,12 +689,12 @@ module tb_link_rx;
     push_end_word();
     push_section(6, 12);
     push_section(7, 0);
-    // ahead by one into an overdue event: its section closes at once, and the word
-    // right after the header is already discarded
+    // ahead by one, with the deadline of the header's event in the cycle after the
+    // check: the section opens and closes with TIMEOUT, and the word right after the
+    // header is already discarded
     push_item(ItemWaitQueued, 9);
-    push_item(ItemTimeout, 9);
     push_header(9);
-    push_word(1'b0, 1'b0, 16'hCAFE, 1'b1);
+    push_item(ItemWordDeadline, 9);
     push_payload(2, 0);
     push_end();
   endtask
@@ -1306,9 +1307,10 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
-  // Ahead by one into an event that closes at once, outside the mask or overdue: the
-  // expected event closes MISSING, the header's event closes without a section, and
-  // the header is stray with every word after it up to the next HEADER. The header
+  // Ahead by one into an event outside the mask: the expected event closes MISSING,
+  // the header's event closes without a section, and the header is stray with every
+  // word after it up to the next HEADER. Deadlines come in queue order, so the event
+  // after an expected one that is not past its deadline is not past it either. The header
   // follows an END pair at once, behind up to four masked events, so its check is
   // decided in its bunch word cycle or after a wait with words held. Then come
   // payload and an END pair, the next HEADER, an END pair alone, or payload after a
@@ -1317,65 +1319,62 @@ module tb_link_rx;
   task automatic build_ahead_skip();
     int unsigned fronts[] = '{0, 1, 3, 4};
     cfg_cap = 64;
-    min_ahead_skips = fronts.size() * 8;
-    min_skips_held = 8;
+    min_ahead_skips = fronts.size() * 4;
+    min_skips_held = 4;
     foreach (fronts[front_index]) begin
-      for (int unsigned overdue = 0; overdue < 2; overdue++) begin
-        for (int unsigned variant = 0; variant < 4; variant++) begin
-          int unsigned front;
-          int unsigned base;
-          int unsigned ahead;
-          int unsigned following;
-          front = fronts[front_index];
-          base =
-              define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
-          // masked events, then the expected one
-          for (int unsigned index = 0; index <= front; index++) begin
-            void'(define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
-                               index == front));
-          end
-          ahead = define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
-                               overdue == 1);
-          following =
-              define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
-          push_item(ItemWaitQueued, following);
-          if (overdue == 1) push_item(ItemTimeout, ahead);
-          push_header(base);
-          push_payload(2, 0);
-          push_end_word();
-          push_word(1'b1, 1'b0, EndWord, 1'b1);
-          push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[ahead][23:16]}, 1'b1);
-          push_word(1'b0, 1'b0, ev_evt[ahead][15:0], 1'b1);
-          push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[ahead])}, 1'b1);
-          case (variant)
-            0: begin
-              push_payload_tight(3);
-              push_word(1'b1, 1'b0, EndWord, 1'b1);
-              push_word(1'b1, 1'b0, EndWord, 1'b1);
-            end
-            1: begin
-              // Behind masked events the copy of the header's event can come after a
-              // HEADER at once, which would give the header up (interface specification,
-              // Header check).
-              if (front > 0) begin
-                push_payload_tight(2);
-                push_item(ItemQuiet, 12);
-              end
-              push_section_tight(following, 3, 1'b1);
-            end
-            2: begin
-              push_word(1'b1, 1'b0, EndWord, 1'b1);
-              push_word(1'b1, 1'b0, EndWord, 1'b1);
-            end
-            default: begin
-              push_item(ItemQuiet, 3);
-              push_payload(2, 0);
-              push_end();
-            end
-          endcase
-          push_item(ItemQuiet, 12);
-          if (variant != 1) push_section(following, 3);
+      for (int unsigned variant = 0; variant < 4; variant++) begin
+        int unsigned front;
+        int unsigned base;
+        int unsigned ahead;
+        int unsigned following;
+        front = fronts[front_index];
+        base =
+            define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        // masked events, then the expected one
+        for (int unsigned index = 0; index <= front; index++) begin
+          void'(define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                             index == front));
         end
+        ahead =
+            define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0);
+        following =
+            define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        push_item(ItemWaitQueued, following);
+        push_header(base);
+        push_payload(2, 0);
+        push_end_word();
+        push_word(1'b1, 1'b0, EndWord, 1'b1);
+        push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[ahead][23:16]}, 1'b1);
+        push_word(1'b0, 1'b0, ev_evt[ahead][15:0], 1'b1);
+        push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[ahead])}, 1'b1);
+        case (variant)
+          0: begin
+            push_payload_tight(3);
+            push_word(1'b1, 1'b0, EndWord, 1'b1);
+            push_word(1'b1, 1'b0, EndWord, 1'b1);
+          end
+          1: begin
+            // Behind masked events the copy of the header's event can come after a
+            // HEADER at once, which would give the header up (interface specification,
+            // Header check).
+            if (front > 0) begin
+              push_payload_tight(2);
+              push_item(ItemQuiet, 12);
+            end
+            push_section_tight(following, 3, 1'b1);
+          end
+          2: begin
+            push_word(1'b1, 1'b0, EndWord, 1'b1);
+            push_word(1'b1, 1'b0, EndWord, 1'b1);
+          end
+          default: begin
+            push_item(ItemQuiet, 3);
+            push_payload(2, 0);
+            push_end();
+          end
+        endcase
+        push_item(ItemQuiet, 12);
+        if (variant != 1) push_section(following, 3);
       end
     end
     push_item(ItemQuiet, 10);
