@@ -115,6 +115,8 @@ module tev_link_rx #(
   logic             [             1:0] load;
   copy_t                               copy                                             [2];
   tev_pkg::slot_t                      exp_slot;
+  ptr_t                                next_at;
+  tev_pkg::slot_t                      next_slot;
   logic             [Cfg.NumSlots-1:0] slot_skip;
   logic             [            12:0] bc_sum;
   tev_pkg::bc_cnt_t                    bc_wrap;
@@ -185,7 +187,9 @@ module tev_link_rx #(
     end
   end
 
-  assign exp_slot = tev_pkg::slot_t'(exp.slots[at[IndexWidth-1:0]]);
+  assign exp_slot  = tev_pkg::slot_t'(exp.slots[at[IndexWidth-1:0]]);
+  assign next_at   = at + 1'b1;
+  assign next_slot = tev_pkg::slot_t'(exp.slots[next_at[IndexWidth-1:0]]);
 
   // The parser sees a copy only while it is that of the expected event or of the
   // event after it.
@@ -196,7 +200,9 @@ module tev_link_rx #(
     cur.enabled        = exp.enabled[exp_slot];
     cur.timed_out      = exp.timed_out[exp_slot];
     cur.rejected       = exp.rejected[exp_slot];
-    cur.next_valid     = cur.valid && at + 1'b1 != ptr_t'(exp.tail);
+    cur.next_valid     = cur.valid && next_at != ptr_t'(exp.tail);
+    cur.next_enabled   = exp.enabled[next_slot];
+    cur.next_rejected  = exp.rejected[next_slot];
     cur.copy           = at[0];
     cur.ready          = at_window && (loaded[at[0]] || (load_near && load_ahead == '0));
     cur.loaded[at[0]]  = at_window && loaded[at[0]];
