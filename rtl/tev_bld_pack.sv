@@ -227,11 +227,15 @@ module tev_bld_pack #(
   assign close_line = close_line_t'(line_data);
 
   // NEXT WORD
+  // A first word is held back from the first cycle of a builder reset, a cycle ahead
+  // of the abort, so that no readout starts inside the reset.
+  logic      withhold;
   logic      advance;
   logic      word_valid;
   bld_word_t word;
 
-  assign advance = !out_valid_q || out_ready;
+  assign withhold = hold && out_word_q.first;
+  assign advance  = !out_valid_q || (out_ready && !withhold);
 
   always_comb begin
     word       = '0;
@@ -379,7 +383,7 @@ module tev_bld_pack #(
   end
 
   // The word on offer is withdrawn while a builder reset cuts the fragment.
-  assign out_valid = out_valid_q && !abort;
+  assign out_valid = out_valid_q && !abort && !withhold;
   assign out_word  = out_word_q;
 
   // ACKNOWLEDGE
@@ -424,7 +428,12 @@ module tev_bld_pack #(
   endclocking
   default disable iff (!rst_n);
 
-  assert property (out_valid && !out_ready |=> abort || (out_valid && $stable(out_word)))
+  // a first word held back by a builder reset stays as it was
+  logic word_kept;
+
+  assign word_kept = out_valid || withhold;
+
+  assert property (out_valid && !out_ready |=> abort || (word_kept && $stable(out_word)))
   else $error("tev_bld_pack: word dropped or changed before it was accepted");
 
   assert property (rsp_valid |-> fifo_ready)

@@ -448,7 +448,12 @@ module tev_builder #(
   assert property (free_valid && !free_ready |=> free_valid && $stable(free_page))
   else $error("tev_builder: page return dropped or changed");
 
-  assert property (out_valid && !out_ready |=> out_abort || (out_valid && $stable(out_word)))
+  // a first word held back by a builder reset stays as it was
+  logic word_kept;
+
+  assign word_kept = out_valid || (reset_hold && out_word.first);
+
+  assert property (out_valid && !out_ready |=> out_abort || (word_kept && $stable(out_word)))
   else $error("tev_builder: word dropped or changed before it was accepted");
 
   // request acts from the next cycle only
@@ -467,10 +472,10 @@ module tev_builder #(
   assert property (mem_rsp_valid == mem_pipe_valid_q[Cfg.MemReadLatency-1])
   else $error("tev_builder: line response out of step with its read");
 
-  assert property (reset_active_q |-> !cmd_ready)
+  assert property (reset_hold |-> !cmd_ready)
   else $error("tev_builder: command taken during a builder reset");
 
-  assert property (reset_active_q |-> !start)
+  assert property (reset_hold |-> !start)
   else $error("tev_builder: fragment started during a builder reset");
 
   assert property (pack_ack_valid && fetch_ack_valid |=> fetch_ack_valid)

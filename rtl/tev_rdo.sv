@@ -201,8 +201,13 @@ module tev_rdo #(
   endclocking
   default disable iff (!rst_n);
 
-  // The source drops the words of a cut fragment from the cycle after the abort.
-  assert property (in_valid && !in_ready && !abort |=> abort || (in_valid && $stable(in_word)))
+  // The source drops the words of a cut fragment from the cycle after the abort. It
+  // can also hold back a first word, which then stays as it was.
+  logic in_kept;
+
+  assign in_kept = in_valid || in_word.first;
+
+  assert property (in_valid && !in_ready && !abort |=> abort || (in_kept && $stable(in_word)))
   else $error("tev_rdo: builder word dropped or changed before it was accepted");
 
   assert property (rdo_valid && !rdo_ready |=> rdo_valid && $stable(rdo_word))
