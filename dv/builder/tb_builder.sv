@@ -215,6 +215,7 @@ module tb_builder
   int ev_close_reads[MaxEvents];  // close lines read ahead of a readout or for a discard
   bit ev_reset_hit[MaxEvents];
   bit ev_eof_seen[MaxEvents];
+  bit ev_aborted[MaxEvents];
   longint ev_ack_cycle[MaxEvents];
   longint ev_take_cycle[MaxEvents];
   logic [31:0] exp_frag[Ring][$];
@@ -421,6 +422,7 @@ module tb_builder
     ev_close_reads[event_id] = 0;
     ev_reset_hit[event_id] = 1'b0;
     ev_eof_seen[event_id] = 1'b0;
+    ev_aborted[event_id] = 1'b0;
     store_rec[slot] = ev_rec[event_id];
 
     for (int link = 0; link < link_count; link++) begin
@@ -643,6 +645,7 @@ module tb_builder
         error($sformatf("event %0d abort fragment CRC %08h", event_id, sink_words[count-1]));
       end
       fragments_aborted++;
+      ev_aborted[event_id] = 1'b1;
       $display("[%0d] event %0d aborted after %0d of %0d words", cycle, event_id, prefix,
                expected.size() - TrailerWords);
     end else begin
@@ -1623,6 +1626,75 @@ module tb_builder
     if (fragments_aborted == 0) error("no fragment was cut by a run clear");
   endtask
 
+  // Builder reset whose hold begins around the cycle in which a queued readout would
+  // start: the only event of an idle stream, or the second of three, taken as the
+  // first fragment ends. A run without the reset gives the cycle of the take. A
+  // readout whose first word would be taken in the first cycle of the hold or later
+  // stays queued and is sent whole after the reset, and so is every event behind it.
+  task automatic run_reset_start();
+    int lens[NumLinks];
+    int events;
+    int target;
+    int ids[$];
+    longint base;
+    longint take_offset;
+    longint hold_cycle;
+    for (int round = 0; round < 6; round++) begin
+      events = (round % 2 == 0) ? 1 : 3;
+      target = (events == 1) ? 0 : 1;
+      for (int link = 0; link < link_count; link++) lens[link] = 20 + urand(101);
+
+      // reference run
+      wait_done();
+      @(negedge clk);
+      base = cycle;
+      ids.delete();
+      for (int index = 0; index < events; index++) begin
+        ids.push_back(create_event(OpReadout, '1, lens, 1'b0));
+      end
+      wait_done();
+      take_offset = ev_take_cycle[ids[target]] - base;
+
+      // hold from two cycles ahead of the take to the cycle after it
+      for (int offset = -2; offset <= 1; offset++) begin
+        wait_done();
+        @(negedge clk);
+        base = cycle;
+        ids.delete();
+        for (int index = 0; index < events; index++) begin
+          ids.push_back(create_event(OpReadout, '1, lens, 1'b0));
+        end
+        hold_cycle = base + take_offset + offset;
+        if (cycle >= hold_cycle - 2) error("reset request placed too late");
+        while (cycle < hold_cycle - 2) @(negedge clk);
+        reset_req = 1'b1;
+        @(negedge clk);
+        reset_req = 1'b0;
+        if (!reset_active) error("builder reset not holding in the cycle after the request");
+        if (offset == 0 && !(u_builder.u_pack.out_valid_q && u_builder.u_pack.out_word_q.first &&
+                             out_ready)) begin
+          error("first word not on offer as the hold begins");
+        end
+        wait_reset_end();
+        wait_done();
+        for (int index = target; index < events; index++) begin
+          if (index == target && offset > 0) continue;
+          if (ev_reset_hit[ids[index]] || ev_aborted[ids[index]]) begin
+            error($sformatf(
+                  "event %0d cut, its readout had not started as the hold began", ids[index]));
+          end else if (ev_take_cycle[ids[index]] <= hold_cycle) begin
+            error($sformatf(
+                  "event %0d taken in cycle %0d, the hold began in %0d",
+                  ids[index],
+                  ev_take_cycle[ids[index]],
+                  hold_cycle
+                  ));
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic run_random();
     gen_len_min     = 0;
     gen_len_max     = 2048;
@@ -1713,6 +1785,7 @@ module tb_builder
       "rst_mid_stream": run_rst_mid_stream();
       "rst_ack": run_rst_ack();
       "random": run_random();
+      "reset_start": run_reset_start();
       "reset_stall_ready": run_reset_stall(1'b0);
       "reset_stall_pause": run_reset_stall(1'b1);
       "run_clear": run_run_clear();
