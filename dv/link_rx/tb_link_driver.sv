@@ -104,7 +104,7 @@ module tb_link_driver (
             bit          pending_reset;
             logic [15:0] pending_data;
             bit          pending_ctrl;
-            idle_cycles(4);
+            if (!item.no_gap) idle_cycles(4);
             pending = 1'b0;
             for (int unsigned word = 0; word < item.arg; word++) begin
               next_cycle();

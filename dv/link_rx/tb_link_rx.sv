@@ -153,16 +153,19 @@ module tb_link_rx;
   );
 
   // MONITORS
-  int unsigned dut_events                                                           [        8];
+  int unsigned dut_events[8];
   int unsigned cycle;
   int unsigned adv_count;
-  int unsigned adv_cycle                                                            [MaxEvents];
+  int unsigned adv_cycle[MaxEvents];
   int unsigned outstanding;  // closes decided and not yet taken
   int unsigned max_outstanding;
   int unsigned max_fifo_level;
   int unsigned wait_cycles;  // cycles with a waiting header check (snapshot bit 3)
   int unsigned ahead_skips;  // headers ahead by one whose event then closed at once
   int unsigned skips_held;  // of them, with words held
+  int unsigned late_closes[3];  // held-back closes with data: HEADER, END pair, after it
+  bit check_stray_timing;  // every stray word counted two cycles after it is sent
+  int unsigned stray_sent[2];  // modelled stray count at the last two clock edges
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,6 +178,8 @@ module tb_link_rx;
       wait_cycles = 0;
       ahead_skips = 0;
       skips_held = 0;
+      stray_sent = '{0, 0};
+      for (int index = 0; index < 3; index++) late_closes[index] = 0;
       for (int index = 0; index < 8; index++) dut_events[index] = 0;
     end else begin
       cycle++;
@@ -193,6 +198,20 @@ module tb_link_rx;
         ahead_skips++;
         if (u_dut.u_parse.check && u_dut.u_parse.sec_len != '0) skips_held++;
       end
+      if (u_dut.u_parse.close_later && u_dut.u_parse.finish_next != '0) begin
+        if (u_dut.u_parse.word_header) late_closes[0]++;
+        else if (u_dut.u_parse.word_end) late_closes[1]++;
+        else late_closes[2]++;
+      end
+      // A word sent before the edge of cycle n is counted at the edge of n + 2.
+      if (check_stray_timing && dut_events[LINK_EV_STRAY] != stray_sent[1])
+        error($sformatf(
+              "stray count %0d, %0d words sent two cycles before",
+              dut_events[LINK_EV_STRAY],
+              stray_sent[1]
+              ));
+      stray_sent[1] = stray_sent[0];
+      stray_sent[0] = model_events[LINK_EV_STRAY];
     end
   end
 
@@ -317,6 +336,7 @@ module tb_link_rx;
   bit          check_back_to_back;  // dead link: overdue events close in consecutive cycles
   int unsigned min_ahead_skips;  // coverage the test must reach
   int unsigned min_skips_held;
+  int unsigned min_late_closes;  // of each kind
   int unsigned back_to_back_first;
   int unsigned back_to_back_count;
 
@@ -1380,6 +1400,126 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
+  // A link reset whose access phase is the cycle of the check of a header ahead by
+  // one: the check closes the expected event with MISSING and opens the next one, and
+  // the reset closes that section with flag RESET in the cycle after, while the
+  // payload words keep coming.
+  task automatic build_ahead_reset();
+    cfg_cap = 300;
+    cfg_mem_ready_percent = 50;
+    define_events(12, 0);
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned lost;
+      lost = round * 3;
+      push_item(ItemWaitQueued, lost + 2);
+      push_item(ItemQuiet, 4);
+      if (round % 2 == 1) push_section_tight(lost + 1, 0, 1'b0);
+      else push_header(lost + 1);
+      push_item_tight(ItemResetWords, 20);
+      push_item(ItemWaitResetDone, 0);
+      push_section(lost + 2, 5 + round);
+    end
+  endtask
+
+  // A header ahead by one checked in the cycle before the first deadline cycle of its
+  // event as the link sees it: the check sees no deadline, closes the expected event
+  // with MISSING and opens the next one, which the deadline closes with TIMEOUT and no
+  // word in the cycle after. The word after the header meets the deadline and is
+  // stray, as are the words after it.
+  task automatic build_ahead_deadline();
+    define_events(12, 0);
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned lost;
+      lost = round * 3;
+      push_item(ItemWaitQueued, lost + 2);
+      push_item(ItemQuiet, 4);
+      push_header(lost + 1);
+      push_item(ItemWordDeadline, lost + 1);
+      push_payload(round * 2, 0);
+      push_end();
+      push_section(lost + 2, 3 + round);
+    end
+  endtask
+
+  // A header ahead by one into an event outside the mask, with its words back to back:
+  // the header is stray at its check and every word reaches the stray count two cycles
+  // after it is sent, the header counted with its bunch word. The count is compared in
+  // every cycle.
+  task automatic build_ahead_stray_count();
+    int unsigned lengths[] = '{60, 0, 7, 1};
+    check_stray_timing = 1'b1;
+    cfg_gap_percent = 0;
+    void'(define_event(24'h70_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+    foreach (lengths[round]) begin
+      for (int unsigned index = 0; index < 3; index++) begin
+        void'(define_event(24'h70_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                           index != 1));
+      end
+    end
+    push_section(0, 5);
+    foreach (lengths[round]) begin
+      int unsigned lost;
+      lost = round * 3 + 1;
+      push_item(ItemWaitQueued, lost + 2);
+      push_item(ItemQuiet, 4);
+      push_section_tight(lost + 1, lengths[round], 1'b1);
+      push_item(ItemQuiet, 4);
+      push_section(lost + 2, 4);
+    end
+  endtask
+
+  // A header ahead by one whose check waits while events outside the mask close in
+  // front of the expected event, and whose section ends in the cycle of that check:
+  // on its END pair, by the next HEADER or after its END pair. The section opens with
+  // the held words and closes in the cycle after the MISSING close. The header's
+  // HEADER closes the section before it, and the check is decided on word
+  // max(2, front) after the bunch word, once the copy of the header's event has come
+  // on this bus model. A HEADER before that word gives the header up, which the model
+  // does not follow, so those cases are left out.
+  task automatic build_ahead_close();
+    cfg_gap_percent = 0;
+    cfg_cap = 64;
+    for (int unsigned front = 1; front <= 5; front++) begin
+      for (int unsigned payload = 0; payload <= 3; payload++) begin
+        for (int unsigned kind = 0; kind < 3; kind++) begin
+          int unsigned base;
+          int unsigned ahead;
+          int unsigned following;
+          int unsigned next_header;  // word of the following HEADER after the bunch word
+          int unsigned decided;  // word in the cycle of the check that decides
+          next_header = (kind == 1) ? payload + 3 : (kind == 2) ? payload + 1 : 0;
+          decided = (front > 2) ? front : 2;
+          if (kind != 0 && (front > 4 || next_header < decided)) continue;
+          base =
+              define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          for (int unsigned index = 0; index < front; index++) begin
+            void'(define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                               1'b0));
+          end
+          void'(define_event(
+              24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1
+          ));
+          ahead =
+              define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          following =
+              define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+          push_item(ItemWaitQueued, (kind == 0) ? ahead : following);
+          push_item(ItemQuiet, 4);
+          push_section_tight(base, 2, 1'b0);
+          push_section_tight(ahead, payload, kind != 2);
+          if (kind == 0) begin
+            push_item(ItemQuiet, 6);
+            push_section(following, 2);
+          end else begin
+            push_section_tight(following, 2, 1'b1);
+          end
+          push_item(ItemQuiet, 12);
+        end
+      end
+    end
+    min_late_closes = 1;
+  endtask
+
   // RUN
   initial begin
     start("basic", "link_rx_");
@@ -1404,6 +1544,8 @@ module tb_link_rx;
     check_back_to_back     = 1'b0;
     min_ahead_skips        = 0;
     min_skips_held         = 0;
+    min_late_closes        = 0;
+    check_stray_timing     = 1'b0;
     model_reset_state();
     items.delete();
 
@@ -1431,6 +1573,10 @@ module tb_link_rx;
       "skip_overdue": build_skip_closes(1'b1);
       "wait_hold": build_wait_hold();
       "ahead_skip": build_ahead_skip();
+      "ahead_reset": build_ahead_reset();
+      "ahead_deadline": build_ahead_deadline();
+      "ahead_stray_count": build_ahead_stray_count();
+      "ahead_close": build_ahead_close();
       "bad_bunch": build_bad_bunch();
       "reset_words": build_reset_words();
       "empty_burst": build_empty_burst();
@@ -1522,10 +1668,17 @@ module tb_link_rx;
             ahead_skips,
             skips_held
             ));
+    foreach (late_closes[index]) begin
+      if (late_closes[index] < min_late_closes)
+        error(
+            $sformatf(
+            "%0d closes with data held back by a MISSING close, kind %0d", late_closes[index], index
+            ));
+    end
     $display(
-        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy, %0d headers ahead by one into an event that closes at once, %0d of them with words held",
+        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy, %0d headers ahead by one into an event that closes at once, %0d of them with words held, held-back closes with data %0d/%0d/%0d (HEADER/END pair/after it)",
         test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles, copy_waits,
-        ahead_skips, skips_held);
+        ahead_skips, skips_held, late_closes[0], late_closes[1], late_closes[2]);
     finish_test();
   end
 

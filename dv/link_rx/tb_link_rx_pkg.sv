@@ -367,6 +367,7 @@ package tb_link_rx_pkg;
     ItemRelease,        // events below arg may enter the exp queue
     ItemTimeoutBelow,   // set the deadline flag of every event below arg at once
     ItemResetWords,     // link reset with words: one before the request, arg - 1 after it
+                        // (no_gap: the first word in the cycle after the last item)
     ItemWordDeadline,   // data word, parsed in the cycle the deadline of event arg is seen
     ItemResetHeader     // link reset with the word of the item in every reset cycle
   } item_kind_e;
