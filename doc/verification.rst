@@ -1179,10 +1179,11 @@ casts the cap to its own width. M162 changes the reset value of ``error_q``, whi
 no register read sees before the first decode loads it. M078 takes the
 asynchronous reset from the next-pointer lock flops of ``tev_builder``, which are
 rewritten in every cycle. It is waived with its reason in the table, because no test
-or proof shows the difference. M098 turns the stray verdict of a header that was
-found ahead of a skipped event into no verdict. The link test ``link_rx_ahead_skip``
-sends such headers into events that close at once and is now the first test of the
-row. It kills M098 on this revision (``mut/run.sh M098``).
+or proof shows the difference. M098 inverts the verdict of a header ahead by one,
+so that the section of an event in the link's mask opens a cycle after the check and
+a header of an event outside the mask is taken as a section. The link tests ``link_rx_ahead_skip``, ``link_rx_ahead_masked`` and
+``link_rx_ahead_stray_count``, which send such headers into events outside the mask,
+each fail with it.
 
 M077 passed its builder tests in the first run, which was stopped before its
 top-level tests. Its eqy proof passed when run with ``mut/equiv.sh`` alone.

@@ -59,7 +59,8 @@ module tev_link_parse_mec
   // The link pointer of the MEC moves only with adv and the queue tail only grows.
   // So the expected event stays valid until adv, the entry behind it becomes valid
   // with adv, and the reject flag, set once by the L2 decision of the slot, does not
-  // fall before adv. Inputs that break a rule are mapped onto ones that keep it.
+  // fall before adv. The entry behind keeps its reject flag when adv makes it the
+  // expected event. Inputs that break a rule are mapped onto ones that keep it.
   link_cur_t mec_exp;
   logic      mec_valid_held;
   logic      mec_rejected_held;
@@ -75,8 +76,9 @@ module tev_link_parse_mec
       mec_valid_held    <= 1'b0;
       mec_rejected_held <= 1'b0;
     end else begin
-      mec_valid_held    <= mec_exp.valid && (!parse_adv || mec_exp.next_valid);
-      mec_rejected_held <= mec_exp.valid && mec_exp.rejected && !parse_adv;
+      mec_valid_held <= mec_exp.valid && (!parse_adv || mec_exp.next_valid);
+      mec_rejected_held <= mec_exp.valid &&
+          (parse_adv ? mec_exp.next_valid && mec_exp.next_rejected : mec_exp.rejected);
     end
   end
 
