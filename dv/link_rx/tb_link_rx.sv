@@ -1176,6 +1176,66 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
+  // Sections of events in the link's mask, each right behind the END pair of the one
+  // before, with runs of up to six events outside the mask in between, for which the
+  // front end sends nothing. The bus serves other links in up to NumSlots - 1 cycles
+  // in a row, as while other links close runs of events outside their own masks at
+  // other phases. The copy of a section's event is asked for while the section
+  // before is still open. The first round has seven and six payload words around
+  // five events. The others keep to the copy bounds of the specification (Header
+  // check), followed in parser cycles from each HEADER: with k events in between,
+  // the copy is there k + 9 cycles, and at least eleven, after the check that opened
+  // the section before, or seven cycles after it with none, and a waiting check
+  // opens when the copy is there. No header may be given up.
+  task automatic build_behind_masked();
+    int unsigned index;
+    int unsigned words;  // payload words of the section
+    int          opened;  // cycle of the check that opened the section before
+    int          header;  // cycle of the HEADER
+    cfg_gap_percent = 0;
+    cfg_desc_wait_max = 4;
+    cfg_bus_busy_percent = 90;
+    cfg_bus_busy_run = NumSlots - 1;
+    index = define_event(24'h70_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+    words = 7;
+    push_item(ItemWaitQueued, index + 6);
+    push_section_tight(index, words, 1'b1);
+    header = 0;
+    opened = 2;
+    for (int unsigned round = 0; round < 200; round++) begin
+      int unsigned run;
+      int          copy;
+      int unsigned allowed[$];
+      header = header + 5 + int'(words);
+      do begin
+        words = (round == 0) ? 6 : rng_range(StreamTest, 0, 10);
+        allowed.delete();
+        for (int unsigned count = 0; count <= 6; count++) begin
+          int given_up;  // cycle in which the check gives the header up
+          given_up = header + 5 + ((words < 2) ? int'(words) : 2);
+          copy = opened + ((count == 0) ? 7 : ((count < 2) ? 11 : int'(count) + 9));
+          if (copy <= given_up && header + int'(count) <= given_up) allowed.push_back(count);
+        end
+      end while (allowed.size() == 0);
+      // the longest run allowed in every other round
+      if (round == 0) run = 5;
+      else if (round % 2 == 1) run = allowed[allowed.size()-1];
+      else run = allowed[rng_range(StreamTest, 0, allowed.size()-1)];
+      copy   = opened + ((run == 0) ? 7 : ((run < 2) ? 11 : int'(run) + 9));
+      opened = header + 2;
+      if (copy > opened) opened = copy;
+      if (header + int'(run) > opened) opened = header + int'(run);
+      for (int unsigned masked = 0; masked < run; masked++) begin
+        void'(
+            define_event(24'h70_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0));
+      end
+      index = define_event(24'h70_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      push_item(ItemWaitQueued, index);
+      push_section_tight(index, words, 1'b1);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // Eight one-word sections at a time, each closed by the next HEADER, so closes with
   // data come every four cycles, against a store that takes a close only after it has
   // waited eight cycles. All eight closes with data of a group wait at once.
@@ -1448,6 +1508,7 @@ module tb_link_rx;
       "advance_twice": build_advance_twice(1'b0);
       "advance_twice_busy": build_advance_twice(1'b1);
       "copy_late": build_copy_late();
+      "behind_masked": build_behind_masked();
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
