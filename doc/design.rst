@@ -372,10 +372,12 @@ The controller no longer selects an expected event for each link. It drives, fro
 own flops, the event queue (eight slot numbers and the tail), three per-slot vectors
 (the link's bit of each link mask, deadline passed, rejected) and a copy bus that
 carries one event a cycle: its queue position, event counter and trigger bunch
-counter. Each link keeps its queue position and two copies of 36 bits in gated
-registers. Copy j holds the queue position of parity j among the expected event and
-the event after it, so a close leaves the next event's copy where it is and frees the
-other for the event after that. The link selects its slot and the per-slot bits
+counter. Each link keeps its queue position, the position of its window and two
+copies of 36 bits in gated registers. The window is the first event from the
+expected one on that the link will compare a header with (see Copy window below).
+Copy j holds the queue position of parity j among the window's event and the event
+after it, so a step of the window leaves the next event's copy where it is and frees
+the other for the event after that. The link selects its slot and the per-slot bits
 locally, and compares a header with both copies. Every path from the controller to a
 link starts at a flop and ends in the link after a few gates, and the path from the
 queue through the old multiplexer to the parser is gone.
@@ -389,11 +391,11 @@ bunch word came in the cycle after the L1A opened a section that then closed wit
 TIMEOUT. The control-path test ``ctrl_link_timeout_zero`` checks every event a link sees
 under that setting.
 
-A link tells the controller its position and which copies it lacks. The controller
-asks for the expected event's copy only when that event does not close at once, for
-the next event's copy unless both close at once, and, while the expected event
-closes at once, for the event two positions ahead, which is the next event by the
-time it arrives. The copy bus takes the first asked-for queue index at or after a
+A link tells the controller the position of its window and which copies it lacks.
+The controller asks for the window's copy only when its event does not close at
+once, for the next event's copy unless both close at once, and, while the window's
+event closes at once, for the event two positions ahead, which is the next event by
+the time it arrives. The copy bus takes the first asked-for queue index at or after a
 rotating pointer, leaving out the index it already carries.
 
 The event of an L1 accept does not use the copy bus. It goes out in the cycle after
@@ -443,10 +445,11 @@ Three points remain:
   c + 3 and its wait can end in c + 6 or c + 8, before the copy is there. The
   header is then given up as stray. The specification states the condition (Header
   check).
-* The copy of an event two positions ahead, sent while the expected event closes at
-  once, is missed when it arrives in a cycle in which the link does not close, and
-  is asked for again. This happens only during a link reset, which holds the
-  closes back. The bound counts from the close, so it still holds.
+* The copy of an event two positions ahead, sent while the window's event closes at
+  once, is missed when it arrives in a cycle in which the window does not step, and
+  is asked for again. This happens only while the window stands on the expected
+  event and a link reset holds its close back. The bound counts from the close, so
+  it still holds.
 * Closes are returned within the bounds of the specification (Return timing), 48
   cycles after the closing word, which a waiting check does not change.
 
@@ -557,6 +560,48 @@ and include it.
      - 1,106,257
      - 11,355
      - 11,392
+
+Copy window
+~~~~~~~~~~~
+
+A link needs no copy of an event that it closes without a section, and once the
+section of its expected event is open it needs neither that event's copy nor the
+next one. The copies therefore follow a window, a queue position that each link keeps
+(four flops) and reports to the controller in place of its expected event. The window
+steps one event a cycle:
+
+* past an event that closes at once (outside the link's mask or past its deadline),
+  looked up from the queue and the per-slot bits at the window's position;
+* past the expected event in the cycle after the check that opens its section, read
+  from the parser's state output, which is a flop, or in the cycle of its close.
+
+It never passes an event that the link will compare a header with, so whenever a
+header is compared the copies are those of the expected event and the one after it,
+and the parser sees a copy only then. The controller's requests are unchanged, and so
+is its assertion that a link's position moves by at most one event a cycle. A window
+that jumped to its place would gain up to four cycles behind long runs of masked
+events, but a search over the eight queue entries costs each link more than the area
+margin allows, and the controller's assertion would have to change.
+
+Behind a section whose check opened in cycle c and k events that close at once, the
+window stands two events before the next compared event X in cycle c + k (one event
+before it in c + 2 if k is 1), so X's copy can be read from c + max(k, 2) + 9 and the
+copy of the event after X at most one cycle later. The controller asks for X while
+the section before is still arriving, not only while the link closes the events in
+front of X after that section's END pair.
+
+One case stays open for a front end that sends nothing for masked events. Behind an
+empty section the next HEADER can be parsed in c + 3 and the header given up in c + 8,
+seven cycles after the open section shows in the parser state, while the copy bus may
+take eight cycles to pick the index and one more to send it. No ordering of the
+window's requests helps, because both copies are needed until the check in c. Only a
+third copy per link, 36 flops, would close the window, which the area margin does not
+allow. The specification states the condition (Header check).
+
+The link test ``link_rx_behind_masked`` sends sections back to back with runs of up
+to six masked events in between, for which nothing is sent, while the bus model
+serves other links in up to seven cycles in a row. Its lengths follow the bound, and
+every other round takes the longest run they allow.
 
 Closes
 ~~~~~~

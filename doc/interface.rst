@@ -238,13 +238,22 @@ that can never match is checked, so a close due in that cycle is made in the nex
 one. During a link reset no close is made after the RESET close, and the closes
 resume in the cycle after the link's bit of ``STATUS.LINK_RESET_ACTIVE`` falls.
 
-A link compares headers with its own copies of its expected event and of the event
-after it, which the event controller sends to all links. The check also waits, under
-the rules above, while a copy that it compares with is still missing. Cycles below
-are counted from the cycle in which the link closes an event, as listed above, and
-from the cycle in which an L1A is acted on. Every word that arrives at the link in or
-after the cycle given here is checked with the copy:
+A link compares headers with its own copies of two events, which the event
+controller sends to all links: the first event from the expected one on that the link
+does not close without a section, and the event after it. Once the section of the
+expected event has opened, the first such event after the expected one takes its
+place. The link moves on to it one event a cycle, from the cycle after the check that
+opens the section or after the close. The check also waits, under the rules above,
+while a copy that it compares with is still missing. Cycles below are counted from the
+cycle in which the link closes an event, as listed above, from the cycle *c* of the
+check that opens a section, and from the cycle in which an L1A is acted on. Let *k*
+be the number of events between the section's event and the first event after it
+that the link does not close without a section. Every word that arrives at the link in
+or after the cycle given here is checked with the copy:
 
+* from cycle *c + 8 + max(k, 2)*, if *k* is at least 1, the copy of that first event,
+  and from cycle *c + 9 + max(k, 1)* the copy of the event after it, each not before
+  the second cycle after the L1A of its event is acted on;
 * from the ninth cycle after a close, the copy of the event that the close made the
   event after the expected one;
 * from the second cycle after an L1A is acted on, the copy of its event, if the link
@@ -255,13 +264,24 @@ never loses a section this way, also when its sections are as short as five word
 and follow each other without a gap. The section of an event outside the link's
 mask is stray but still counts for this.
 
+A front end that sends nothing for the events outside the link's mask can still lose
+a section this way when it is short. If a section follows at once the END pair of a
+section of the link, *k* is at least 1, and the word that ends its wait (a HEADER, a
+fifth payload word or an eighth counted word) arrives before cycle *c + 8 + max(k, 2)*
+of the section before, the copy of its event can still be missing and the header can
+be given up as stray. With every word back to back this needs fewer than
+*max(k, 2) + 1* words in all among the payload words of the section before that
+follow its check and the first two payload words of the section itself. For
+example, if the section before has seven payload words after its check, no section
+behind up to six such events is lost this way.
+
 A header ahead by one is compared with the copy of the event after the expected
 one. If that event became the event after the expected one by a close, and the word
-that ends the wait (a HEADER, a fifth payload word or an eighth counted word)
-arrives before the ninth cycle after that close, the copy can still be missing
-and the header can be given up as stray. This can happen only when its HEADER
-arrives no later than the third cycle after that close. Otherwise the header is
-decided as above.
+that ends the wait arrives before the ninth cycle after that close, the copy can
+still be missing and the header can be given up as stray. This can happen only when
+its HEADER arrives no later than the third cycle after that close. The same holds
+after a check that opens the section before it, up to cycle *c + 9 + max(k, 1)*.
+Otherwise the header is decided as above.
 
 A HEADER always ends whatever the link is doing. An open section closes with flag
 NO_END, also when it is being consumed after the cap or a reject. A stray header
