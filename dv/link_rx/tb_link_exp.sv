@@ -59,8 +59,9 @@ module tb_link_exp #(
   // The bus also serves the link at once after the bus and the accepted event
   // brought it two events, as the rotation then stands at the second one. An event
   // on the bus is not asked for in that cycle.
-  // While the expected event closes without a section, the event two ahead is sent
-  // instead of it, and the next one only if that does not close the same way.
+  // While the event at the reported position closes without a section, the event
+  // two ahead is sent instead of it, and the next one only if that does not close
+  // the same way.
   function automatic bit closes_at_once(int unsigned index);
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
