@@ -1271,9 +1271,6 @@ simulation:
    * - ``tev_pkg``, ``tev_crc_pkg``, ``tev_regs_pkg``
      - packages, in which Verilator places no point (``crc32_vectors`` checks the
        CRC functions)
-   * - ``tev_regs``
-     - instances of its parts and one continuous assignment, in which Verilator
-       places no point
    * - ``ctl_reset_value`` and its loop in ``tev_regs_config``, ``locked_field_mask``
        in ``tev_regs_access``
      - constant functions evaluated at elaboration (``regs_reset_values`` and

@@ -169,7 +169,7 @@ The figures are of this revision unless a row says otherwise.
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
 | standard-cell area against SRAM macro area | below 40 % | 39.5 % (1.847 mm2 of cells, 4.677 mm2 of macros, 18,350 flops) | `make synth` |
 | worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints, on the RTL before the guard flop of the injector lane | `make sta` |
-| RTL lines hit over every passing test | at least 90 % | 97.1 % (2,647 of 2,727) over 278 passing tests, with the failing tests of `dv/known_issues.list` left out, before the last model fix (below) | `make coverage` |
+| RTL lines hit over every passing test | at least 90 % | 97.1 % (2,647 of 2,727) over 278 passing tests, with the failing tests of `dv/known_issues.list` left out, before the last model fix (below) and before the five lines of the log-clear flop in `rtl/tev_regs.sv` were counted | `make coverage` |
 | cover points of the test plan hit | all | 220 of 220 with eight waived, before the last model fix. The eight points are reached only by `top_cov_recovery_edges`, which failed on a model error and passes since the fix, so the waivers are gone; the coverage run has not been repeated (see below) | `make coverage` |
 | mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 40 killed, 2 proved equivalent (M159, M184). `make mutants` over all 165 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
