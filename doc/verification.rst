@@ -689,10 +689,11 @@ passed every task it runs, and ``make mutants-ci`` killed 35 of its 36 rows and
 reported the waived row M078 as not run.
 
 The three target tests fail when their target is missed, so the run shows every
-target met. The figures below, which the README gives, were measured on this
-revision by the three target tests alone
+target met. The busy fraction and the readout utilization below, which the README
+gives, were measured on this revision by the three target tests alone
 (``dv/run.sh -k '^top_target_'``), and they equal those of the close-line revision
-before the accept bus.
+before the accept bus. The page efficiency was measured by ``top_target_page_eff``
+alone, as described after the table.
 
 .. list-table::
    :header-rows: 1
@@ -707,8 +708,21 @@ before the accept bus.
      - 99.98 %
      - at least 99 %
    * - page efficiency
-     - 89.46 %
+     - 89.41 %
      - at least 88 %
+
+The page efficiency is the payload of the stored sections over the pages that the
+allocator grants while the traffic of the dead-time size mix runs (145 events at
+workload 0.8). A section takes its pages from its link's spares, and each one is
+replaced by a grant, so from idle to idle the grants are the pages of the sections,
+close lines included. Spare and free pages do not count, and every section counts
+once, so the figure is not a time average. The test counts the grants and the frees
+at the ports of ``tev_page_alloc`` (the gate-level build leaves this out). It
+requires ``PAGES`` to read 464 free pages after the drain, the frees to equal the
+grants, and the grants to equal ``ceil((n + 4) / 128)`` summed over the lengths in
+the fragment headers. It then stores three events of the same mix one at a time and
+checks, before their L2 accept, that ``PAGES`` shows exactly the pages that the
+formula gives for their sections.
 
 The busy fraction was 3.53 % before the close line. It rose because the claim and
 the reserve grew to 108 pages and the spares to four a link.

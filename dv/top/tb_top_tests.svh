@@ -1330,22 +1330,95 @@ task automatic test_target_rdo_util();
   check_counters();
 endtask
 
-// Page efficiency under the dead-time size mix, from the fragments' lengths
+// Page efficiency under the dead-time size mix. A section takes its pages from its
+// link's spares, and the allocator replaces each with one grant, so from idle to
+// idle the grants count the pages of the stored sections, close lines included.
+// The gate-level build, the only one that defines FUNCTIONAL, has no allocator
+// instance and leaves the probe out.
+longint alloc_grants;
+longint alloc_frees;
+
+`ifndef FUNCTIONAL
+always @(posedge clk) begin
+  alloc_grants += $countones(u_dut.u_page_alloc.page_grant);
+  if (u_dut.u_page_alloc.free_valid && u_dut.u_page_alloc.free_ready) alloc_frees++;
+end
+`endif
+
+localparam int unsigned PageEffHeldEvents = 3;
+localparam int unsigned PageEffSettle = 200;  // close lines and spare grants after the last word
+
+// One event stored and undecided at a quiet point, where PAGES shows exactly the
+// pages of its sections
+task automatic page_eff_held_event(traffic_t traffic);
+  l0_fields_t fields;
+  longint at;
+  longint decide_at;
+  int unsigned expected;
+  int free;
+  int available;
+  expected = 0;
+  plan_mask = '1;
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    plan_length[link] = random_range(traffic.size_min, traffic.size_max);
+    plan_opt[link] = plain(traffic.idle_percent);
+    expected += section_pages(plan_length[link]);
+  end
+  fields = new_l0();
+  at = now() + 1;
+  if (at % 2 == 0) at++;
+  send_event(fields, at, traffic.l1_delay, TRIG_L1A, 0, NoDecision, traffic.data_delay);
+  while (!links_idle()) @(posedge clk);
+  repeat (PageEffSettle) @(posedge clk);
+  read_pages(free, available);
+  check(int'(u_model.idle_free_pages) - free == int'(expected), $sformatf(
+        "PAGES free %0d with one event stored: %0d pages held, its sections take %0d",
+        free,
+        int'(u_model.idle_free_pages) - free,
+        expected
+        ));
+  decide_at = at + 2 * ((now() - at) / 2 + 2);
+  check(decide_at - at < 2 * DefaultL2Max, "stimulus: the L2 accept of a held event is late");
+  trig_at(decide_at, TRIG_L2A, fields);
+  drain(400_000);
+endtask
+
 task automatic test_target_page_eff();
   traffic_t traffic;
+  longint grants;
+  longint frees;
   real efficiency;
+  int free;
+  int available;
   boot();
   start_run();
   daq_always_ready();
   traffic = traffic_default();
-  traffic.events = 150;
+  traffic.events = 145;
   traffic.l0_per_bunch = 0.8 * 2.0 / mean_fragment_words(128, 1024);
+  grants = alloc_grants;
+  frees = alloc_frees;
   run_traffic(traffic);
   drain(4_000_000);
-  efficiency = real'(u_scoreboard.payload_bytes) / real'(u_scoreboard.page_bytes);
-  $display("pages: %0d payload bytes in %0d bytes of occupied pages", u_scoreboard.payload_bytes,
-           u_scoreboard.page_bytes);
+  read_pages(free, available);
+  grants = alloc_grants - grants;
+  frees = alloc_frees - frees;
+
+  // every page granted is back, so the grants are the pages of the stored sections
+  check(free == int'(u_model.idle_free_pages), $sformatf(
+        "PAGES free %0d after the drain, expected %0d", free, u_model.idle_free_pages));
+  check(frees == grants, $sformatf("%0d pages granted and %0d freed", grants, frees));
+  check(grants == u_scoreboard.spec_pages, $sformatf(
+        "%0d pages granted for the stored sections, their lengths give %0d",
+        grants,
+        u_scoreboard.spec_pages
+        ));
+  efficiency = grants > 0 ? real'(u_scoreboard.payload_bytes) / real'(2 * PageWords * grants) : 0.0;
+  $display("pages: %0d payload bytes in %0d pages granted for stored sections (%0d by the formula)",
+           u_scoreboard.payload_bytes, grants, u_scoreboard.spec_pages);
   print_target("page_eff", 100.0 * efficiency, "%", ">=88.00%", efficiency >= 0.88);
+
+  for (int round = 0; round < int'(PageEffHeldEvents); round++) page_eff_held_event(traffic);
   check_counters();
 endtask
 

@@ -24,7 +24,7 @@ module tev_scoreboard
 
   // SIZE STATISTICS FROM THE FRAGMENT HEADERS
   longint payload_bytes;
-  longint page_bytes;
+  longint spec_pages;  // pages of the stored sections by the formula of the specification
   longint fragment_words_total;
 
   task automatic report(string message);
@@ -75,7 +75,7 @@ module tev_scoreboard
       if (!mask[link]) continue;
       length = words[8+link][11:0];
       payload_bytes += 2 * length;
-      page_bytes += 256 * section_pages(length);
+      spec_pages += section_pages(length);
     end
     fragment_words_total += words.size();
   endtask
@@ -365,7 +365,7 @@ module tev_scoreboard
     end_checked = 0;
     crc_checked = 0;
     payload_bytes = 0;
-    page_bytes = 0;
+    spec_pages = 0;
     fragment_words_total = 0;
   end
 

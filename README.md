@@ -164,7 +164,7 @@ The figures are of this revision unless a row says otherwise.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | readout utilization, back-to-back events, no backpressure | at least 99 % | 99.97 % | `make test` (`top_target_rdo_util`) |
-| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.46 % | `make test` (`top_target_page_eff`) |
+| page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.41 % (payload over the pages granted for stored sections, close lines included; spare and free pages not counted) | `make test` (`top_target_page_eff`) |
 | busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
 | standard-cell area against SRAM macro area | below 40 % | 39.5 % (1.847 mm2 of cells, 4.677 mm2 of macros, 18,350 flops) | `make synth` |
