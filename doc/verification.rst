@@ -1095,7 +1095,8 @@ connects an output of ``tev_link_parse``. They left the table, and the same draw
 again added M164 and M165 for that unit. The accept bus then removed the lines of
 M018, M108 and M110 (the copy-bus load of an L1 accept in ``tev_mec``), and the draw
 over that revision gave the moved lines their new numbers and added M166 to M168 for
-``tev_mec``.
+``tev_mec``. The check that now decides a header ahead by one in its own cycle
+removed the line of M098, which left the table.
 
 The split of the register file moved the thirteen rows of ``tev_regs.sv`` to its parts
 with their text unchanged. The registered bank and decisions of the memory arbiter,
@@ -1193,11 +1194,7 @@ casts the cap to its own width. M162 changes the reset value of ``error_q``, whi
 no register read sees before the first decode loads it. M078 takes the
 asynchronous reset from the next-pointer lock flops of ``tev_builder``, which are
 rewritten in every cycle. It is waived with its reason in the table, because no test
-or proof shows the difference. M098 inverts the verdict of a header ahead by one,
-so that the section of an event in the link's mask opens a cycle after the check and
-a header of an event outside the mask is taken as a section. The link tests ``link_rx_ahead_skip``, ``link_rx_ahead_masked`` and
-``link_rx_ahead_stray_count``, which send such headers into events outside the mask,
-each fail with it.
+or proof shows the difference.
 
 M077 passed its builder tests in the first run, which was stopped before its
 top-level tests. Its eqy proof passed when run with ``mut/equiv.sh`` alone.
