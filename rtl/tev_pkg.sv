@@ -205,8 +205,8 @@ package tev_pkg;
   } trig_rec_t;
 
   // EXPECTED EVENTS OF THE LINKS
-  // Every link keeps its own queue position and a copy of its expected event and of
-  // the event after it. The MEC drives the queue and the per-slot state from flops,
+  // Every link keeps its own queue position and copies of two events: the first one
+  // it will compare a header with, its window, and the event after it. The MEC drives the queue and the per-slot state from flops,
   // and two events a cycle for the links to copy: one that a link still needs, and
   // the event of the L1 accept of the cycle before, which sits at the tail.
   localparam int unsigned QueuePosWidth = SlotWidth + 1;
@@ -230,8 +230,8 @@ package tev_pkg;
 
   // Link to MEC, from flops of the link
   typedef struct packed {
-    queue_pos_t pos;        // queue position of the expected event
-    logic       need_exp;   // no copy of the expected event yet
+    queue_pos_t pos;        // queue position of the window
+    logic       need_exp;   // no copy of the window event yet
     logic       need_next;  // no copy of the event after it yet
   } link_pos_t;
 
