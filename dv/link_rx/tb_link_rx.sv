@@ -1397,13 +1397,17 @@ module tb_link_rx;
   // the header's event closes without a section, and the header is stray with every
   // word after it up to the next HEADER. Deadlines come in queue order, so the event
   // after an expected one that is not past its deadline is not past it either. The header
-  // follows an END pair at once, behind up to four masked events, so its check is
-  // decided in its bunch word cycle or after a wait with words held. Then come
-  // payload and an END pair, the next HEADER, an END pair alone, or payload after a
-  // gap. The bus model sends a copy in the cycle after it is asked for, so with no
-  // masked event in front the copy of the header's event is there for its check.
+  // follows an END pair at once, behind up to five masked events. These close one a
+  // cycle behind the section before, and the copies are there by then on this bus
+  // model, so the check waits only for those closes and holds words behind four or
+  // five of them. Five masked events fill the eight slots up to the header's event,
+  // so that case waits for the header's event to be queued, not the following one.
+  // Then come payload and an END pair, the next HEADER, an END pair alone, or payload
+  // after a gap. The bus model sends a copy in the cycle after it is asked for, so
+  // with no masked event in front the copy of the header's event is there for its
+  // check.
   task automatic build_ahead_skip();
-    int unsigned fronts[] = '{0, 1, 3, 4};
+    int unsigned fronts[] = '{0, 1, 3, 4, 5};
     cfg_cap = 64;
     min_ahead_skips = fronts.size() * 4;
     min_skips_held = 4;
@@ -1425,7 +1429,7 @@ module tb_link_rx;
             define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0);
         following =
             define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
-        push_item(ItemWaitQueued, following);
+        push_item(ItemWaitQueued, (front < 5) ? following : ahead);
         push_header(base);
         push_payload(2, 0);
         push_end_word();
@@ -1538,10 +1542,11 @@ module tb_link_rx;
   // front of the expected event, and whose section ends in the cycle of that check:
   // on its END pair, by the next HEADER or after its END pair. The section opens with
   // the held words and closes in the cycle after the MISSING close. The header's
-  // HEADER closes the section before it, and the check is decided on word
-  // max(2, front) after the bunch word, once the copy of the header's event has come
-  // on this bus model. A HEADER before that word gives the header up, which the model
-  // does not follow, so those cases are left out.
+  // HEADER closes the section before it, and the masked events close one a cycle
+  // after it. The copies are there by then on this bus model, so the check is decided
+  // on word front - 1 after the bunch word. Behind a single masked event it is
+  // decided on the bunch word itself and does not wait. A HEADER before that word
+  // gives the header up, which the model does not follow, so those cases are left out.
   task automatic build_ahead_close();
     cfg_gap_percent = 0;
     cfg_cap = 64;
@@ -1554,7 +1559,7 @@ module tb_link_rx;
           int unsigned next_header;  // word of the following HEADER after the bunch word
           int unsigned decided;  // word in the cycle of the check that decides
           next_header = (kind == 1) ? payload + 3 : (kind == 2) ? payload + 1 : 0;
-          decided = (front > 2) ? front : 2;
+          decided = front - 1;
           if (kind != 0 && (front > 4 || next_header < decided)) continue;
           base =
               define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
