@@ -948,7 +948,9 @@ The builder takes a readout command from the control path only when the readout
 interface takes the first header word. Up to then the event has been prepared (its
 close records, close lines and trigger record read) but line fetch has not started,
 so a builder reset can drop a first word still held in the packer's output register
-and leave the event queued. From the first word on, the readout interface has an
+and leave the event queued. The packer stops offering a first word in the cycle in
+which the registered reset request raises the hold, a cycle ahead of the abort, so no
+readout starts once the reset acts. From the first word on, the readout interface has an
 open fragment that it can close by itself, and that is what keeps the DAQ out of a
 builder reset.
 
