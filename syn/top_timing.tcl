@@ -184,9 +184,11 @@ dict for {module entry} $insertions {
 # EARLIEST OUTPUTS
 # A model has the latest delay of each arc only. Hold is timed with the earliest
 # delay of each output of the routed unit, from a register and from an input, which
-# make pnr-top writes beside the model.
+# make pnr-top writes beside the model. An output that a tie cell drives in the routed
+# unit has no arc, so it is held at its value, and what it drives is constant.
 set earliest_arcs 0
 set unused [dict create]
+set constants [dict create]
 dict for {instance cell} $unit_cells {
   if {[get_property $cell is_hierarchical]} {
     continue
@@ -206,6 +208,11 @@ dict for {instance cell} $unit_cells {
       dict set unused [get_full_name $to] 1
       continue
     }
+    if {$source eq "constant"} {
+      set_case_analysis $delay $to
+      dict set constants [get_full_name $to] $delay
+      continue
+    }
     foreach edge [get_timing_edges -to $to] {
       set from [get_property $edge from_pin]
       set from_name [file tail [get_full_name $from]]
@@ -218,6 +225,10 @@ dict for {instance cell} $unit_cells {
   close $file
 }
 puts "TOP $corner earliest_arcs $earliest_arcs"
+dict for {name value} $constants {
+  puts "TOP $corner constant $name $value"
+}
+puts "TOP $corner constant_outputs [dict size $constants]"
 
 # CHECKS
 # Every input of a unit that another unit or a register outside the units drives
