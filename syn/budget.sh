@@ -2,10 +2,12 @@
 # usage: syn/budget.sh NETLIST OUT_DIR
 # Writes syn/port_budget.txt, the input and output delays of every port of every unit
 # that make pnr lays out, from the slow-corner timing of the make synth netlist of
-# tev_top (syn/budget.tcl). Fails if the netlist cannot be timed, a unit has no row, or
-# a path crosses more than one unit between the unit that launches it and the unit that
-# captures it and is not a listed handshake (PATH RULE in syn/budget.tcl). In the last
-# case the table is written all the same, with a line that says so.
+# tev_top (syn/budget.tcl). Fails if the netlist cannot be timed, a unit has no row, a
+# path through a unit from an input to an output cannot be given its delay inside the
+# unit (THROUGH PATHS in syn/budget.tcl), or a path crosses more than one unit between
+# the unit that launches it and the unit that captures it and is not a listed handshake
+# (PATH RULE). In the last case the table is written all the same, with a line that
+# says so.
 set -euo pipefail
 netlist=$1 out=$2
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -45,12 +47,14 @@ STA_LEFS=$lefs STA_LIBS=$libs STA_NETLIST=$netlist DESIGN_NAME=tev_top \
   BUDGET_OUT=$out/port_budget.rows BUDGET_PORTS=$out/unit_ports.txt \
   openroad -no_init -no_splash -exit "$repo/syn/budget.tcl" >"$out/budget.log" 2>&1 || status=$?
 grep -E '^budget: [0-9]+ ports on paths of|^budget:   [a-z_]+ [a-z_]+ (input|output): ' "$out/budget.log" || true
+grep -E '^budget: (through|[0-9]+ through)' "$out/budget.log" || true
 grep '^budget: path rule' "$out/budget.log" || true
 
 # A netlist that breaks the path rule still gets its table, which the layouts of the
 # units need, but the table says so and make budget fails.
 broken=$(grep -Eo 'path rule: [0-9]+ kinds of path cross' "$out/budget.log" | grep -Eo '[0-9]+' || true)
 if ((${status:-0} != 0)) && [[ -z $broken ]]; then
+  grep -E '^Error: .*budget' "$out/budget.log" || true
   echo "budget: OpenROAD failed, see $out/budget.log"
   exit 1
 fi

@@ -449,6 +449,300 @@ foreach connection $connections {
 puts [format "budget: %d connections between ports, %d closed by up to %.3f ns" \
   [llength $connections] $closed $widest]
 
+# THROUGH PATHS
+# A path that runs through a unit from an input to an output without a register is
+# timed in the unit's layout against the sum of the two port delays, so the split of
+# the ports alone does not hold it: the two ports may take their budgets from
+# different paths. Every such pair of ports is found in the netlist, as an input load
+# of a unit instance in the combinational fanin of one of its outputs, and timed over
+# its instances. The worst path through both ports gives the slack and the split, and
+# up to 20 paths of each instance the largest delay inside the unit.
+set through_started [clock seconds]
+set instance_pins [dict create]
+foreach bit $bits {
+  lassign $bit key hier_pin
+  dict lappend instance_pins [list [file dirname [get_full_name $hier_pin]] $key] $hier_pin
+}
+set through_pairs [dict create]
+dict for {group hier_pins} $instance_pins {
+  lassign $group instance key
+  if {[lindex $key 2] ne "output"} {
+    continue
+  }
+  set drivers {}
+  foreach hier_pin $hier_pins {
+    foreach driver [leaf_drivers $hier_pin] {
+      if {[pin_owner $driver] eq $instance} {
+        lappend drivers $driver
+      }
+    }
+  }
+  if {[llength $drivers] == 0} {
+    continue
+  }
+  foreach pin [get_fanin -to $drivers -flat -trace_arcs timing] {
+    set name [get_full_name $pin]
+    if {[dict exists $entry_keys $name] && [pin_owner $pin] eq $instance} {
+      foreach input_key [lsort -unique [dict get $entry_keys $name]] {
+        dict set through_pairs [list $input_key $key] $instance 1
+      }
+    }
+  }
+}
+
+# Index of the first point of a path on a port of an instance, after a given point,
+# from the entry or the exit pins of that port. The last match is taken for an exit.
+proc port_point {pins keys key instance after last} {
+  set found -1
+  set index 0
+  foreach pin $pins {
+    if {$index > $after} {
+      set name [get_full_name $pin]
+      if {[dict exists $keys $name] && [lsearch -exact [dict get $keys $name] $key] >= 0
+          && [pin_owner $pin] eq $instance} {
+        set found $index
+        if {!$last} {
+          break
+        }
+      }
+    }
+    incr index
+  }
+  return $found
+}
+
+# The largest delay D of a pair is taken over its instances and up to 20 paths of
+# each. The worst of those paths is kept for the sum check of the table. An end on
+# the side of a port of tev_top that the path reaches without a crossing keeps its
+# time, like a port of tev_top itself.
+set throughs {}
+set unbudgeted {}
+set held [dict create]
+dict for {pair instances} $through_pairs {
+  lassign $pair input_key output_key
+  set largest ""
+  set worst ""
+  foreach instance [dict keys $instances] {
+    set path_ends [find_timing_paths \
+      -through [dict get $instance_pins [list $instance $input_key]] \
+      -through [dict get $instance_pins [list $instance $output_key]] \
+      -path_delay max -group_path_count 20 -endpoint_path_count 5]
+    foreach path_end $path_ends {
+      set pins {}
+      set arrivals {}
+      foreach point [get_property $path_end points] {
+        lappend pins [get_property $point pin]
+        lappend arrivals [get_property $point arrival]
+      }
+      set entry [port_point $pins $entry_keys $input_key $instance -1 0]
+      set exit [port_point $pins $exit_keys $output_key $instance $entry 1]
+      if {$entry < 0 || $exit < 0} {
+        continue
+      }
+      set delay [expr {[lindex $arrivals $exit] - [lindex $arrivals $entry]}]
+      if {$largest eq "" || $delay > $largest} {
+        set largest $delay
+      }
+      set slack [get_property $path_end slack]
+      if {$worst eq "" || $slack < [lindex $worst 0]} {
+        set worst [list $slack $pins $arrivals $entry $exit]
+      }
+    }
+  }
+  set name "[lindex $input_key 0] [lindex $input_key 1] to [lindex $output_key 1]"
+  if {$worst eq ""} {
+    lappend unbudgeted "$name has no timed path"
+    continue
+  }
+  lassign $worst slack pins arrivals entry exit
+  set crossings [path_crossings $pins]
+  set count [llength $crossings]
+  if {[lsearch -exact -index 1 $crossings $entry] < 0} {
+    if {[is_port [lindex $pins 0]] && ($count == 0 || [lindex $crossings 0 0] >= $entry)} {
+      dict set held $input_key 1
+    } elseif {![dict exists $blocked $input_key]} {
+      lappend unbudgeted "$name enters its unit at no crossing"
+      continue
+    }
+  }
+  if {[lsearch -exact -index 0 $crossings $exit] < 0} {
+    if {[is_port [lindex $pins end]] && ($count == 0 || [lindex $crossings end 1] <= $exit)} {
+      dict set held $output_key 1
+    } elseif {![dict exists $blocked $output_key]} {
+      lappend unbudgeted "$name leaves its unit at no crossing"
+      continue
+    }
+  }
+  lappend throughs [list $input_key $output_key $largest $slack \
+    [expr {[dict get $leave $output_key] - [dict get $arrive $input_key]}]]
+  lappend searched_paths [list $pins $arrivals $crossings]
+}
+puts "budget: [llength $throughs] through paths of [dict size $through_pairs] port pairs\
+  ([expr {[clock seconds] - $through_started}] s)"
+
+# CHAINS
+# One delay per port joins paths that share a port but not a bit, for example
+# link_reset_active to rcv in the recovery controller and rcv to inj_win_valid in the
+# register file, so the share of a through path comes from the longest chain of ports
+# through it rather than from its own worst path. The chain is timed forward and
+# backward over the connections (W and the glue delay) and the through paths (D),
+# from the latest arrival and the earliest required time of every port, with W at
+# every crossing. Its spare time S and logic L are split like a path: the through
+# path is given D (1 + S / 2L) + S / 2(k + 1), with k the wires of the chain.
+set bounds [dict create]
+dict for {key value} [dict merge $arrive $leave] {
+  set latest ""
+  set earliest ""
+  if {[dict exists $timing $key]} {
+    lassign [dict get $timing $key] latest earliest
+  }
+  if {[lindex $key 2] eq "input"} {
+    set low [expr {$latest eq "" ? 0.0 : $latest + $wire}]
+    set high [expr {$earliest eq "" ? $period : $earliest}]
+    if {[dict exists $blocked $key]} {
+      set low [expr {max($low, $input_max)}]
+    }
+    if {[dict exists $held $key]} {
+      set low [expr {max($low, $value)}]
+    }
+    dict set bounds $key [list $low $high 1 0]
+  } else {
+    set low [expr {$latest eq "" ? 0.0 : $latest}]
+    set high [expr {$earliest eq "" ? $period - $wire : $earliest - $wire}]
+    if {[dict exists $blocked $key]} {
+      set high [expr {min($high, $period - $output_max)}]
+    }
+    if {[dict exists $held $key]} {
+      set high [expr {min($high, $value)}]
+    }
+    dict set bounds $key [list $low $high 0 1]
+  }
+}
+set edges {}
+foreach connection $connections {
+  lassign $connection source_key key glue
+  lappend edges [list $source_key $key [expr {$wire + $glue}] 1 ""]
+}
+foreach through $throughs {
+  lassign $through input_key output_key largest
+  lappend edges [list $input_key $output_key $largest 0 $largest]
+}
+set chain [dict create]
+dict for {key bound} $bounds {
+  lassign $bound low high before after
+  dict set chain $key [list $low $before $high $after]
+}
+set settled 0
+for {set pass 0} {$pass <= [dict size $chain] && !$settled} {incr pass} {
+  set settled 1
+  foreach edge $edges {
+    lassign $edge from to delay wires
+    lassign [dict get $chain $from] from_arrival from_before from_required from_after
+    lassign [dict get $chain $to] to_arrival to_before to_required to_after
+    if {$from_arrival + $delay > $to_arrival + 1e-9} {
+      dict set chain $to [list [expr {$from_arrival + $delay}] [expr {$from_before + $wires}] \
+        $to_required $to_after]
+      set settled 0
+    }
+    if {$to_required - $delay < $from_required - 1e-9} {
+      lassign [dict get $chain $from] from_arrival from_before
+      dict set chain $from [list $from_arrival $from_before [expr {$to_required - $delay}] \
+        [expr {$to_after + $wires}]]
+      set settled 0
+    }
+  }
+}
+if {!$settled} {
+  error "budget: the through paths and connections form a loop"
+}
+set demands [dict create]
+foreach through $throughs {
+  lassign $through input_key output_key largest slack
+  lassign [dict get $chain $input_key] arrival before
+  lassign [dict get $chain $output_key] - - required after
+  set spare [expr {$required - $arrival - $largest}]
+  set name "[lindex $input_key 0] [lindex $input_key 1] to [lindex $output_key 1]"
+  if {$spare < -1e-6} {
+    lappend unbudgeted [format "%s is %.3f ns short on its chain of ports" $name [expr {-$spare}]]
+    continue
+  }
+  set logic [expr {max($arrival - $before * $wire + $largest + $period - $required - $after * $wire,
+                       $largest, 0.01)}]
+  set wires [expr {$before + $after}]
+  dict set demands [list $input_key $output_key] [expr {$largest * (1.0 + $spare / (2.0 * $logic))
+                                                         + $spare / (2.0 * ($wires + 1))}]
+}
+foreach reason $unbudgeted {
+  puts "budget: through path $reason"
+}
+if {[llength $unbudgeted] > 0} {
+  error "budget: [llength $unbudgeted] through paths cannot be budgeted (above)"
+}
+
+# CLOSING
+# Every connection and through path is then closed together. A gap is closed by
+# moving the two ports apart, each in proportion to its room: an input no earlier
+# than its latest arrival plus W and no later than its earliest required time, an
+# output no earlier than its latest arrival and no later than its earliest required
+# time less W, and an end on the side of a port of tev_top not towards that port. A
+# through path that finds too little room takes less than its share, but never less
+# than D. Passes repeat until nothing moves.
+set schedule [dict merge $arrive $leave]
+set edges {}
+foreach connection $connections {
+  lassign $connection source_key key glue
+  lappend edges [list $source_key $key [expr {$wire + $glue}] ""]
+}
+foreach through $throughs {
+  lassign $through input_key output_key largest
+  lappend edges [list $input_key $output_key [dict get $demands [list $input_key $output_key]] \
+    $largest]
+}
+set short [dict create]
+set passes 0
+set moved 1
+while {$moved} {
+  if {[incr passes] > 1000} {
+    error "budget: the through paths and connections do not settle in 1000 passes"
+  }
+  set moved 0
+  set index 0
+  foreach edge $edges {
+    lassign $edge from to demand least
+    set gap [expr {[dict get $schedule $from] + $demand - [dict get $schedule $to]}]
+    if {$gap > 1e-6} {
+      set early [expr {max(0.0, [dict get $schedule $from] - [lindex [dict get $bounds $from] 0])}]
+      set late [expr {max(0.0, [lindex [dict get $bounds $to] 1] - [dict get $schedule $to])}]
+      if {$early + $late < $gap} {
+        set room [expr {[dict get $schedule $to] - [dict get $schedule $from] + $early + $late}]
+        if {$least eq "" || $room < $least - 1e-6} {
+          error [format "budget: %s to %s cannot be closed, %.3f ns short after the through\
+            paths" $from $to [expr {$gap - $early - $late}]]
+        }
+        dict set short [list $from $to] $room
+        lset edges $index 2 $room
+        set gap [expr {$early + $late}]
+      }
+      if {$gap > 1e-6} {
+        dict set schedule $from [expr {[dict get $schedule $from] - $gap * $early / ($early + $late)}]
+        dict set schedule $to [expr {[dict get $schedule $to] + $gap * $late / ($early + $late)}]
+        set moved 1
+      }
+    }
+    incr index
+  }
+}
+dict for {key value} $arrive {
+  dict set arrive $key [dict get $schedule $key]
+}
+dict for {key value} $leave {
+  dict set leave $key [dict get $schedule $key]
+}
+dict for {pair room} $short {
+  puts [format "budget: through %s to %s takes %.3f ns, less than its share" {*}$pair $room]
+}
+puts "budget: through paths and connections closed in $passes passes"
+
 # TABLE
 # Delays are rounded up to 10 ps, which only tightens them, and the sum is checked
 # again on the rounded figures.
@@ -468,6 +762,18 @@ foreach connection $connections {
                  - [dict get $delays $key]}]
   if {$gap > 1e-6} {
     error [format "budget: %s to %s is %.3f ns past the period" $source_key $key $gap]
+  }
+}
+foreach through $throughs {
+  lassign $through input_key output_key largest slack before
+  lassign $input_key module input
+  set room [expr {$period - [dict get $delays $input_key] - [dict get $delays $output_key]}]
+  puts [format "budget: through %s %s to %s: %.3f ns in the unit, %.3f ns of slack, %.2f ns\
+    between the ports (%.2f ns before)" $module $input [lindex $output_key 1] $largest $slack \
+    $room $before]
+  if {$room < $largest - 1e-6} {
+    error [format "budget: through %s %s to %s has %.3f ns for %.3f ns of logic" $module $input \
+      [lindex $output_key 1] $room $largest]
   }
 }
 # The same sum along the worst path of every port, with the glue delay it has.
