@@ -1617,6 +1617,15 @@ moving both ports by half of the difference, which only helps the other connecti
 of those ports. Delays are rounded up to 10 ps, and the run fails if a connection or
 the worst path of a port still exceeds the period afterwards.
 
+A path through a unit from an input to an output without a register (a ready that
+depends on its valid, a request that the recovery controller forwards) is timed in
+the unit's layout against the sum of its two port delays. ``make budget`` finds every
+such pair of ports in the netlist and gives it at least its largest delay inside the
+unit plus the share of that segment on the longest chain of ports through it, split
+like a path. These pairs are closed together with the connections, each gap by
+moving both ports in proportion to their room, and the run fails if a pair cannot be
+given its delay inside the unit.
+
 .. list-table::
    :header-rows: 1
 

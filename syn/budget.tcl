@@ -618,14 +618,14 @@ dict for {key value} [dict merge $arrive $leave] {
     dict set bounds $key [list $low $high 0 1]
   }
 }
-set edges {}
+set links {}
 foreach connection $connections {
   lassign $connection source_key key glue
-  lappend edges [list $source_key $key [expr {$wire + $glue}] 1 ""]
+  lappend links [list $source_key $key [expr {$wire + $glue}] 1]
 }
 foreach through $throughs {
   lassign $through input_key output_key largest
-  lappend edges [list $input_key $output_key $largest 0 $largest]
+  lappend links [list $input_key $output_key $largest 0]
 }
 set chain [dict create]
 dict for {key bound} $bounds {
@@ -635,8 +635,8 @@ dict for {key bound} $bounds {
 set settled 0
 for {set pass 0} {$pass <= [dict size $chain] && !$settled} {incr pass} {
   set settled 1
-  foreach edge $edges {
-    lassign $edge from to delay wires
+  foreach link $links {
+    lassign $link from to delay wires
     lassign [dict get $chain $from] from_arrival from_before from_required from_after
     lassign [dict get $chain $to] to_arrival to_before to_required to_after
     if {$from_arrival + $delay > $to_arrival + 1e-9} {
@@ -657,7 +657,7 @@ if {!$settled} {
 }
 set demands [dict create]
 foreach through $throughs {
-  lassign $through input_key output_key largest slack
+  lassign $through input_key output_key largest
   lassign [dict get $chain $input_key] arrival before
   lassign [dict get $chain $output_key] - - required after
   set spare [expr {$required - $arrival - $largest}]
@@ -680,13 +680,13 @@ if {[llength $unbudgeted] > 0} {
 }
 
 # CLOSING
-# Every connection and through path is then closed together. A gap is closed by
-# moving the two ports apart, each in proportion to its room: an input no earlier
-# than its latest arrival plus W and no later than its earliest required time, an
-# output no earlier than its latest arrival and no later than its earliest required
-# time less W, and an end on the side of a port of tev_top not towards that port. A
-# through path that finds too little room takes less than its share, but never less
-# than D. Passes repeat until nothing moves.
+# The connections and through paths are then closed together, starting from the
+# table above. A gap is closed by moving its two ports apart, each in proportion to
+# its room: an input no earlier than its latest arrival plus W and no later than its
+# earliest required time, an output no earlier than its latest arrival and no later
+# than its earliest required time less W, and an end on the side of a port of tev_top
+# not towards that port. A through path that finds too little room takes less than
+# its share, but never less than D. Passes repeat until nothing moves.
 set schedule [dict merge $arrive $leave]
 set edges {}
 foreach connection $connections {
