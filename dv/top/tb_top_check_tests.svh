@@ -515,11 +515,280 @@ task automatic test_check_link_reset_closes();
   check_counters();
 endtask
 
+// HEADERS AHEAD BY ONE THAT TAKE EFFECT AT THEIR CHECK
+// The first deadline cycle of an L1A presented in model cycle l1a, called just after a
+// rising edge
+function automatic longint check_deadline_cycle(longint l1a, int unsigned timeout);
+  longint at;
+  longint age;
+  bit strobe;
+  strobe = check_strobe(l1a);
+  at = l1a;
+  age = 0;
+  while (age < longint'(timeout)) begin
+    if (strobe) age++;
+    strobe = !strobe;
+    at++;
+  end
+  return at + 1;
+endfunction
+
+task automatic check_expect_close(int id, int link, int length, logic [7:0] flags, string name);
+  int key;
+  key = id * NumLinks + link;
+  check(u_model.close_flags_of.exists(key), $sformatf(
+        "model check: %s, link %0d has not closed event %0d", name, link, id));
+  if (!u_model.close_flags_of.exists(key)) return;
+  check(u_model.close_length_of[key] == length && u_model.close_flags_of[key] == flags,
+        $sformatf(
+        "model check: %s, link %0d closes event %0d with %0d words and flags %02h, expected %0d and %02h",
+        name,
+        link,
+        id,
+        u_model.close_length_of[key],
+        u_model.close_flags_of[key],
+        length,
+        flags
+        ));
+endtask
+
+// LINK RESET AROUND THE CHECK OF A HEADER AHEAD BY ONE
+// Events B and C are L1-accepted five cycles apart, and every link skips B and sends
+// the HEADER of C in h, its header words in h + 1 and h + 2 and 20 payload words from
+// the check in h + 3. LINK_RESET of every link has its access phase A from h to h + 5.
+// A reset in h to h + 2 drops the header, and B and C close MISSING at their
+// deadlines. A reset in h + 3 meets the check, which closes B with MISSING and opens C,
+// so C closes with RESET and no word in h + 4. A later reset closes C with the words
+// stored from h + 3 up to A - 1.
+localparam int unsigned AheadResetTimeout = 150;  // bunches
+localparam int AheadResetPayload = 20;
+
+task automatic check_ahead_reset_round(int delay);
+  l0_fields_t fields[2];
+  int ids[2];
+  link_in_t words[$];
+  longint offset;
+  longint base;
+  longint header;
+  longint access;
+  string name;
+  name = $sformatf("link reset in h + %0d", delay);
+  repeat (20) @(posedge clk);
+  probe_align(offset);
+  base = u_model.cycle + 20;
+  header = base + 28;
+  access = header + delay;
+  for (int index = 0; index < 2; index++) begin
+    fields[index] = new_l0();
+    trig_at(base + 5 * index - offset, TRIG_L0, fields[index]);
+    trig_at(base + 5 * index + 3 - offset, TRIG_L1A, fields[index]);
+    trig_at(base + 60 + index - offset, TRIG_L2A, fields[index]);
+  end
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    words = {};
+    build_section(words, fields[1].evt, aligned(fields[1].bc, link), AheadResetPayload, plain(0));
+    link_add(link, header - offset, words);
+  end
+  probe_until(base + 10, name);
+  for (int index = 0; index < 2; index++) ids[index] = probe_event_id(fields[index].evt);
+  probe_write_at(access, RegLinkReset, 32'hFFF, offset);
+  wait_recovery_idle(name);
+  u_model.recovery_over();
+  probe_until(check_deadline_cycle(base + 8, AheadResetTimeout) + 10, name);
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    check_expect_close(ids[0], link, 0, 8'(1 << FLAG_MISSING), name);
+    if (delay < 3) check_expect_close(ids[1], link, 0, 8'(1 << FLAG_MISSING), name);
+    else check_expect_close(ids[1], link, delay - 3, 8'(1 << FLAG_RESET), name);
+  end
+  drain();
+endtask
+
+task automatic test_check_ahead_link_reset();
+  boot();
+  set_all_caps(300);
+  apb_write(RegLinkTimeout, AheadResetTimeout);
+  start_run();
+  daq_always_ready();
+  for (int delay = 0; delay <= 5; delay++) check_ahead_reset_round(delay);
+  check(u_scoreboard.compared == 12, $sformatf(
+        "%0d fragments, expected 12", u_scoreboard.compared));
+  check_counters();
+endtask
+
+// THE DEADLINE SEEN BY THE CHECK OF A HEADER AHEAD BY ONE
+// Events E0 and E1 are L1-accepted in p, without a strobe, and p + 1, so both have their
+// first deadline cycle in d = p + 2 * LINK_TIMEOUT + 1. Link 1 skips E0 and sends the
+// header of E1 with its second header word in d - 1 - early, followed by four payload
+// words and the END pair. The check in d - early sees the deadlines of d - 1 - early:
+// - early 1 and 0: neither event is past its deadline, so the check closes E0 with
+//   MISSING and opens E1, which closes with TIMEOUT in d + 1 with the words stored
+//   before d (one or none);
+// - early -1: both are past it and close MISSING in d + 1 and d + 2, and the header,
+//   whose words were under way in d, is stray once no expected event is left.
+localparam int unsigned AheadDeadlineTimeout = 20;  // bunches
+localparam int AheadDeadlineLink = 1;
+
+task automatic check_ahead_deadline_round(int early);
+  l0_fields_t fields[2];
+  int ids[2];
+  link_in_t words[$];
+  longint offset;
+  longint p;
+  longint d;
+  string name;
+  name = $sformatf("second header word in d - %0d", 1 + early);
+  repeat (20) @(posedge clk);
+  probe_align(offset);
+  p = u_model.cycle + 30;
+  if (check_strobe(p)) p++;
+  d = check_deadline_cycle(p, AheadDeadlineTimeout);
+  check(d == p + 2 * AheadDeadlineTimeout + 1 && check_deadline_cycle(p + 1, AheadDeadlineTimeout) == d,
+        $sformatf("stimulus: %s, the deadlines of the two events are not both in %0d", name, d));
+  for (int index = 0; index < 2; index++) begin
+    fields[index] = new_l0();
+    trig_at(p - 10 + 4 * index - offset, TRIG_L0, fields[index]);
+    trig_at(p + index - offset, TRIG_L1A, fields[index]);
+    trig_at(d + 30 + index - offset, TRIG_L2A, fields[index]);
+  end
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    words = {};
+    if (link == AheadDeadlineLink) begin
+      ahead_header(words, fields[1], link);
+      ahead_payload(words, 4);
+      words.push_back(control(EndWord));
+      words.push_back(control(EndWord));
+      link_add(link, d - 3 - early - offset, words);
+    end else begin
+      for (int index = 0; index < 2; index++)
+        build_section(words, fields[index].evt, aligned(fields[index].bc, link), 2, plain(0));
+      link_add(link, p + 3 - offset, words);
+    end
+  end
+  probe_until(p + 2, name);
+  for (int index = 0; index < 2; index++) ids[index] = probe_event_id(fields[index].evt);
+  probe_until(d + 20, name);
+  check_expect_close(ids[0], AheadDeadlineLink, 0, 8'(1 << FLAG_MISSING), name);
+  if (early >= 0) check_expect_close(ids[1], AheadDeadlineLink, early, 8'(1 << FLAG_TIMEOUT), name);
+  else check_expect_close(ids[1], AheadDeadlineLink, 0, 8'(1 << FLAG_MISSING), name);
+  drain();
+endtask
+
+task automatic test_check_ahead_deadline();
+  boot();
+  apb_write(RegLinkTimeout, AheadDeadlineTimeout);
+  start_run();
+  daq_always_ready();
+  for (int early = 1; early >= -1; early--) check_ahead_deadline_round(early);
+  check(u_scoreboard.compared == 6, $sformatf("%0d fragments, expected 6", u_scoreboard.compared));
+  check_counters();
+endtask
+
+// STRAY COUNT OF A HEADER AHEAD BY ONE OUTSIDE THE MASK
+// LINK_ERR[0][6] is read back to back while link 0 sends two stray headers, each with
+// 60 data words and the END pair behind it. The first comes with no event in flight.
+// The second is the header of E2, ahead by one of E1, whose link mask leaves out link
+// 0, so the check closes E1 with MISSING and E2 without a section and finds the
+// header stray. Every read must give the count that the words presented up to its
+// setup phase less two make.
+localparam int AheadStrayWords = 60;
+
+task automatic check_stray_reads(longint last_cycle, string name);
+  logic [31:0] value;
+  int reads;
+  reads = 0;
+  while (u_model.cycle < last_cycle) begin
+    apb_read(RegLinkErr + 16'(4 * LINK_EV_STRAY), value);
+    reads++;
+    check(value == u_model.read_link_count[0][LINK_EV_STRAY], $sformatf(
+          "%s: LINK_ERR[0][6] = %0d in model cycle %0d, model %0d",
+          name,
+          value,
+          u_model.read_cycle,
+          u_model.read_link_count[0][LINK_EV_STRAY]
+          ));
+  end
+  $display("AHEAD: %s, %0d reads of the stray count", name, reads);
+endtask
+
+task automatic check_stray_header(ref link_in_t words[$], input evt_cnt_t evt, input bc_cnt_t bc);
+  words.push_back(control({4'h1, 4'h0, evt[23:16]}));
+  words.push_back(data_word(evt[15:0]));
+  words.push_back(data_word({4'h0, bc}));
+  ahead_payload(words, AheadStrayWords);
+  words.push_back(control(EndWord));
+  words.push_back(control(EndWord));
+endtask
+
+task automatic test_check_ahead_stray_count();
+  l0_fields_t fields[2];
+  int ids[2];
+  link_in_t words[$];
+  longint offset;
+  longint start;
+  int stray;
+  boot();
+  start_run();
+  daq_always_ready();
+
+  // no event in flight
+  probe_align(offset);
+  start = u_model.cycle + 20;
+  words = {};
+  check_stray_header(words, 24'h00_5A5A, 12'h123);
+  link_add(0, start - offset, words);
+  stray = u_model.link_count[0][LINK_EV_STRAY];
+  check_stray_reads(start + AheadStrayWords + 12, "stray header with no event in flight");
+  probe_until(start + AheadStrayWords + 20, "stray header");
+  check(u_model.link_count[0][LINK_EV_STRAY] - stray == AheadStrayWords + 3, $sformatf(
+        "model check: %0d stray words of the first header, expected %0d",
+        u_model.link_count[0][LINK_EV_STRAY] - stray, AheadStrayWords + 3));
+
+  // a header ahead by one whose event leaves out link 0
+  fields[0] = new_l0();
+  fields[1] = new_l0();
+  probe_align(offset);
+  start = u_model.cycle + 20;
+  trig_at(start - offset, TRIG_L0, fields[0]);
+  trig_at(start + 10 - offset, TRIG_L0, fields[1]);
+  trig_at(start + 13 - offset, TRIG_L1A, fields[0]);
+  trig_at(start + 14 - offset, TRIG_L1A, fields[1]);
+  for (int link = 1; link < int'(NumLinks); link++) begin
+    words = {};
+    for (int index = 0; index < 2; index++)
+      build_section(words, fields[index].evt, aligned(fields[index].bc, link), 10, plain(0));
+    link_add(link, start + 20 - offset, words);
+  end
+  words = {};
+  check_stray_header(words, fields[1].evt, aligned(fields[1].bc, 0));
+  link_add(0, start + 40 - offset, words);
+  trig_at(start + 200 - offset, TRIG_L2A, fields[0]);
+  trig_at(start + 201 - offset, TRIG_L2A, fields[1]);
+  probe_write_at(start + 4, RegLinkEn, 32'hFFE, offset);
+  probe_write_at(start + 12, RegLinkEn, 32'hFFF, offset);
+  probe_until(start + 16, "header ahead by one");
+  for (int index = 0; index < 2; index++) begin
+    ids[index] = probe_event_id(fields[index].evt);
+    check(ids[index] >= 0 && u_model.events[ids[index]].mask == (index == 0 ? 12'hFFF : 12'hFFE),
+          $sformatf("stimulus: event E%0d is not taken with its mask", index + 1));
+  end
+  stray = u_model.link_count[0][LINK_EV_STRAY];
+  check_stray_reads(start + 40 + AheadStrayWords + 12, "header ahead by one outside the mask");
+  probe_until(start + 40 + AheadStrayWords + 20, "header ahead by one");
+  check(u_model.link_count[0][LINK_EV_STRAY] - stray == AheadStrayWords + 3, $sformatf(
+        "model check: %0d stray words of the header ahead by one, expected %0d",
+        u_model.link_count[0][LINK_EV_STRAY] - stray, AheadStrayWords + 3));
+  check_expect_close(ids[0], 0, 0, 8'(1 << FLAG_MISSING), "header ahead by one");
+  drain();
+  check(u_scoreboard.compared == 2, $sformatf("%0d fragments, expected 2", u_scoreboard.compared));
+  check_counters();
+endtask
+
 // DISPATCH
 function automatic bit check_test(string name);
   return name inside {"top_check_deadline_eighth", "top_check_give_up_eighth",
                       "top_check_give_up_fifth", "top_check_end_pair_wait",
-                      "top_check_link_reset_closes"};
+                      "top_check_link_reset_closes", "top_check_ahead_link_reset",
+                      "top_check_ahead_deadline", "top_check_ahead_stray_count"};
 endfunction
 
 initial begin
@@ -530,6 +799,9 @@ initial begin
     "top_check_give_up_fifth": test_check_give_up_fifth();
     "top_check_end_pair_wait": test_check_end_pair_wait();
     "top_check_link_reset_closes": test_check_link_reset_closes();
+    "top_check_ahead_link_reset": test_check_ahead_link_reset();
+    "top_check_ahead_deadline": test_check_ahead_deadline();
+    "top_check_ahead_stray_count": test_check_ahead_stray_count();
     default: ;
   endcase
   if (check_test(test_name)) finish_test();

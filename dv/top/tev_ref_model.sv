@@ -225,6 +225,9 @@ module tev_ref_model
 
   // COUNTERS
   int link_count[NumLinks][8];
+  int link_count_entry[NumLinks][8];  // at the start of this cycle
+  int link_count_entry_before[NumLinks][8];  // and of the cycle before
+  int read_link_count[NumLinks][8];  // as held in the access phase of the last read
   int word_count_now[NumLinks][2];  // stray and code-error words of this cycle
   int word_count_before[NumLinks][2];  // and of the cycle before
   int viol_count[16];
@@ -2520,7 +2523,8 @@ module tev_ref_model
     dt_high[DtTotal] += longint'(busy_high);
   endtask
 
-  // A read returns the value held in its first access cycle
+  // A read returns the value held in its first access cycle. The counts that the
+  // register has made up to S are those landed before the model's cycle A1 - 1.
   task automatic note_read();
     bit first_access;
     first_access = apb_req.psel && apb_req.penable && apb_setup_before;
@@ -2536,6 +2540,7 @@ module tev_ref_model
     read_filled = filled;
     read_recovery_low = held_now.recovery_low;
     read_recovery_high = held_now.recovery_high;
+    read_link_count = link_count_entry_before;
   endtask
 
   // CYCLE
@@ -2560,6 +2565,8 @@ module tev_ref_model
     if (request == RqRunClear && cycle == request_start + 3) tb_top.u_ref_log.rotation_restart();
     irq_set_now = '0;
     halt_now = 0;
+    link_count_entry_before = link_count_entry;
+    link_count_entry = link_count;
     write_access = apb_req.psel && apb_req.penable && apb_setup_before && apb_req.pwrite;
     note_read();
 
