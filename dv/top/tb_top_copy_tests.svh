@@ -612,9 +612,181 @@ task automatic test_copy_ahead_count();
   check_counters();
 endtask
 
+// RUNS OF EVENTS OUTSIDE THE MASK
+// Events are L0-accepted MaskedGap cycles apart, each L1A three cycles after its L0,
+// and the first and last of a round have every link in their mask. Every link sends
+// the sections of its mask back to back from its own start cycle, so a link outside
+// the events between them closes that run one a cycle right after its first section,
+// while its next HEADER is under way. The links of masked_stray also send sections for
+// the events outside their mask, which are stray. The model keeps every section of the
+// mask, because the check waits for at most five cycles behind such a run.
+localparam int MaskedMost = 8;
+localparam int MaskedGap = 9;
+localparam int MaskedL1Delay = 3;
+localparam int MaskedCap = 60;
+
+int masked_events;
+link_mask_t masked_mask[MaskedMost];  // LINK_EN at each L0
+link_mask_t masked_stray;
+int masked_start[NumLinks];  // cycles from the last L1A to the first HEADER
+int masked_length[NumLinks][MaskedMost];
+
+task automatic masked_setup();
+  boot();
+  set_all_caps(MaskedCap);
+  set_reserve(0, 0);
+  start_run();
+  daq_always_ready();
+endtask
+
+function automatic int masked_random_length();
+  return random_range(0, 3) == 0 ? 0 : random_range(5, 12);
+endfunction
+
+task automatic masked_round(string name);
+  l0_fields_t fields[MaskedMost];
+  int ids[MaskedMost];
+  link_in_t words[$];
+  longint offset;
+  longint base;
+  longint last_l1a;
+  longint last;
+  int key;
+  int sent;
+  string plan;
+  if (u_model.link_en != masked_mask[0]) apb_write(RegLinkEn, masked_mask[0]);
+  repeat (20) @(posedge clk);
+  probe_align(offset);
+  base = u_model.cycle + 20;
+  for (int index = 0; index < masked_events; index++) begin
+    fields[index] = new_l0();
+    trig_at(base + MaskedGap * index - offset, TRIG_L0, fields[index]);
+    trig_at(base + MaskedGap * index + MaskedL1Delay - offset, TRIG_L1A, fields[index]);
+  end
+  last_l1a = base + MaskedGap * (masked_events - 1) + MaskedL1Delay;
+  last = last_l1a;
+  sent = 0;
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    words = {};
+    plan = "";
+    for (int index = 0; index < masked_events; index++)
+      plan = $sformatf("%s %0d", plan, masked_mask[index][link] || masked_stray[link] ?
+                       masked_length[link][index] : -1);
+    $display("MASKED: %s, link %0d from L1A + %0d, lengths%s", name, link, masked_start[link], plan);
+    for (int index = 0; index < masked_events; index++) begin
+      if (!masked_mask[index][link] && !masked_stray[link]) continue;
+      build_section(words, fields[index].evt, aligned(fields[index].bc, link),
+                    masked_length[link][index], plain(0));
+      if (masked_mask[index][link]) sent++;
+    end
+    link_add(link, last_l1a + masked_start[link] - offset, words);
+    if (last_l1a + masked_start[link] + words.size() > last)
+      last = last_l1a + masked_start[link] + words.size();
+  end
+  for (int index = 0; index < masked_events; index++)
+    trig_at(last + 20 + index - offset, TRIG_L2A, fields[index]);
+
+  // the mask changes five cycles before the L0 that takes it
+  for (int index = 1; index < masked_events; index++) begin
+    if (masked_mask[index] != masked_mask[index-1])
+      probe_write_at(base + MaskedGap * index - 5, RegLinkEn, masked_mask[index], offset);
+  end
+  probe_until(last_l1a + 1, name);
+  for (int index = 0; index < masked_events; index++) begin
+    ids[index] = probe_event_id(fields[index].evt);
+    check(ids[index] >= 0 && u_model.events[ids[index]].mask == masked_mask[index], $sformatf(
+          "stimulus: %s, event %0d is not taken with mask %03h", name, index, masked_mask[index]));
+  end
+  probe_until(last + 10, name);
+
+  // the model keeps every section of the mask
+  for (int index = 0; index < masked_events; index++) begin
+    if (ids[index] < 0) continue;
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      if (!masked_mask[index][link]) continue;
+      key = ids[index] * NumLinks + link;
+      check(u_model.close_flags_of.exists(key) && u_model.close_flags_of[key] == 0 &&
+                u_model.close_length_of[key] == masked_length[link][index], $sformatf(
+            "model check: %s, link %0d does not keep its section of event %0d", name, link, index
+            ));
+    end
+  end
+  drain();
+  $display("MASKED: %s, %0d sections of the mask, %0d checks waited so far", name, sent,
+           u_model.holds_opened);
+endtask
+
+// The case of seven events: links 4 to 8 in the mask of every event, links 9 and 11
+// with the HEADER of their last section right behind the END pair of the first, and
+// links 0, 1 and 3 doing the same with empty sections. Links 2, 5, 8 and 10 send a
+// section for every event.
+localparam int MaskedRunLengths[NumLinks][7] = '{
+    '{0, 0, 0, 0, 0, 0, 0},
+    '{0, 0, 0, 0, 0, 0, 0},
+    '{5, 6, 7, 10, 8, 0, 6},
+    '{0, 0, 0, 0, 0, 0, 0},
+    '{9, 9, 0, 0, 9, 0, 7},
+    '{6, 6, 0, 5, 10, 12, 0},
+    '{7, 8, 5, 9, 0, 0, 11},
+    '{12, 0, 12, 7, 5, 11, 9},
+    '{11, 0, 0, 0, 12, 5, 0},
+    '{7, 0, 0, 0, 0, 0, 6},
+    '{10, 12, 0, 7, 6, 7, 8},
+    '{7, 0, 0, 0, 0, 0, 10}
+};
+
+task automatic test_copy_masked_run();
+  masked_setup();
+  masked_events = 7;
+  foreach (masked_mask[index]) masked_mask[index] = 12'h1F0;
+  masked_mask[0] = 12'hFFF;
+  masked_mask[6] = 12'hFFF;
+  masked_stray = 12'h524;
+  for (int link = 0; link < int'(NumLinks); link++) begin
+    masked_start[link] = 2;
+    for (int index = 0; index < masked_events; index++)
+      masked_length[link][index] = MaskedRunLengths[link][index];
+  end
+  masked_round("seven events");
+  check(u_scoreboard.compared == 7, $sformatf("%0d fragments, expected 7", u_scoreboard.compared));
+  check_counters();
+endtask
+
+// Rounds of five to eight events, each with a run of up to six events between the
+// first and the last that leaves out a random half of the links, and each link
+// starting at its own phase
+localparam int MaskedRounds = 12;
+
+task automatic test_copy_masked_random();
+  link_mask_t outside;
+  int events;
+  masked_setup();
+  events = 0;
+  for (int round = 0; round < MaskedRounds; round++) begin
+    masked_events = random_range(5, MaskedMost);
+    outside = copy_half();
+    masked_mask[0] = '1;
+    for (int index = 1; index < masked_events - 1; index++)
+      masked_mask[index] = ~outside | 12'(random32() & random32());
+    masked_mask[masked_events-1] = '1;
+    masked_stray = 12'(random32() & random32());
+    for (int link = 0; link < int'(NumLinks); link++) begin
+      masked_start[link] = random_range(0, 14);
+      for (int index = 0; index < masked_events; index++)
+        masked_length[link][index] = masked_random_length();
+    end
+    masked_round($sformatf("round %0d", round));
+    events += masked_events;
+  end
+  check(u_scoreboard.compared == events, $sformatf(
+        "%0d fragments, expected %0d", u_scoreboard.compared, events));
+  check_counters();
+endtask
+
 function automatic bit copy_test(string name);
   return name inside {"top_copy_short_skew", "top_copy_short_burst", "top_copy_ahead_by_one",
-                      "top_copy_ahead_window", "top_copy_ahead_count"};
+                      "top_copy_ahead_window", "top_copy_ahead_count", "top_copy_masked_run",
+                      "top_copy_masked_random"};
 endfunction
 
 initial begin
@@ -625,6 +797,8 @@ initial begin
     "top_copy_ahead_by_one": test_copy_ahead_by_one();
     "top_copy_ahead_window": test_copy_ahead_window();
     "top_copy_ahead_count": test_copy_ahead_count();
+    "top_copy_masked_run": test_copy_masked_run();
+    "top_copy_masked_random": test_copy_masked_random();
     default: ;
   endcase
   if (copy_test(test_name)) finish_test();
