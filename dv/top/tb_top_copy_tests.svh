@@ -619,7 +619,10 @@ endtask
 // the events between them closes that run one a cycle right after its first section,
 // while its next HEADER is under way. The links of masked_stray also send sections for
 // the events outside their mask, which are stray. The model keeps every section of the
-// mask, because the check waits for at most five cycles behind such a run.
+// mask, because the check waits for at most five cycles behind such a run. A link that
+// sends nothing outside its mask needs the copies of the events behind the run, so in
+// the random rounds the section in front of a run has twelve payload words, which
+// gives the copies time to arrive before the wait can end.
 localparam int MaskedMost = 8;
 localparam int MaskedGap = 9;
 localparam int MaskedL1Delay = 3;
@@ -774,6 +777,11 @@ task automatic test_copy_masked_random();
       masked_start[link] = random_range(0, 14);
       for (int index = 0; index < masked_events; index++)
         masked_length[link][index] = masked_random_length();
+      if (masked_stray[link]) continue;
+      for (int index = 0; index < masked_events - 1; index++) begin
+        if (masked_mask[index][link] && !masked_mask[index+1][link])
+          masked_length[link][index] = 12;
+      end
     end
     masked_round($sformatf("round %0d", round));
     events += masked_events;
