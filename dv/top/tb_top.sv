@@ -1002,6 +1002,7 @@ module tb_top;
   `include "tb_top_rotation_tests.svh"
   `include "tb_top_log_cycle_tests.svh"
   `include "tb_top_admit_tests.svh"
+  `include "tb_top_cut_tests.svh"
 
   // MAIN
   initial begin

@@ -401,6 +401,18 @@ module tev_ref_model
   int port_queue[$];  // published readouts in stream order, not yet started
   int port_id;  // event whose fragment is on the stream, -1 for none
   int port_words;
+
+  // FRAGMENTS THAT A BUILDER RESET MAY CUT
+  // A readout has started once the first word of its fragment is presented. The reset
+  // acts from A + 1, so a first word presented by A + 2 may belong to the readout it
+  // cuts, and every later fragment is sent whole. A fragment held back by pause in
+  // those cycles may also be cut, since its first word is not presented there.
+  localparam longint CutFirstWordLast = 2;  // cycles after A
+  bit cut_allowed[int];  // events whose fragment may end with an abort trailer
+  longint port_first_at[int];  // cycle of the transfer of the first word, by event
+  longint port_last_at[int];  // and of the last word
+  longint cut_watch_last;  // last cycle whose first word belongs to the cut readout
+  bit pause_before;
   longint reset_end_high;  // latest end of the last builder reset
 
   // RECOVERY REQUEST IN PROGRESS
@@ -653,6 +665,11 @@ module tev_ref_model
     port_queue.delete();
     port_id = -1;
     port_words = 0;
+    cut_allowed.delete();
+    port_first_at.delete();
+    port_last_at.delete();
+    cut_watch_last = -1;
+    pause_before = 0;
     reset_end_high = -1;
     model_busy = 1'b1;
     model_causes = '0;
@@ -2116,6 +2133,9 @@ module tev_ref_model
     int pages;
     int index;
     builder_resets++;
+    cut_watch_last = cycle + CutFirstWordLast;
+    if (port_id >= 0) cut_allowed[port_id] = 1;
+    cut_watch();
     pages = 0;
     if (read_active) begin
       index = window_of(read_id);
@@ -2147,6 +2167,13 @@ module tev_ref_model
       read_last_done = cycle;
     end
     clamp_cut_windows(request_end_high);
+  endtask
+
+  // The fragment whose first word is presented in this cycle, or the next one while
+  // pause holds it back
+  task automatic cut_watch();
+    if (port_id >= 0 || port_queue.size() == 0) return;
+    if ((rdo_valid && rdo_word.first) || pause || pause_before) cut_allowed[port_queue[0]] = 1;
   endtask
 
   // REGISTERS OF THE NEW UNITS
@@ -2248,8 +2275,12 @@ module tev_ref_model
     int kept[$];
     int waiting[$];
     foreach (exp_ids[index]) begin
-      if (!(exp_ids[index] inside {issue_queue})) kept.push_back(exp_ids[index]);
-      else exp_words.delete(exp_ids[index]);
+      if (!(exp_ids[index] inside {issue_queue})) begin
+        kept.push_back(exp_ids[index]);
+        cut_allowed[exp_ids[index]] = 1;
+      end else begin
+        exp_words.delete(exp_ids[index]);
+      end
     end
     exp_ids = kept;
     foreach (port_queue[index])
@@ -2352,8 +2383,10 @@ module tev_ref_model
     if (rdo_word.first) begin
       port_id = port_queue.size() > 0 ? port_queue.pop_front() : -1;
       port_words = 0;
+      port_first_at[port_id] = cycle;
     end
     port_words++;
+    if (rdo_word.last) port_last_at[port_id] = cycle;
     index = port_id >= 0 ? window_of(port_id) : -1;
     if (index >= 0 && !windows[index].cut) begin
       if (windows[index].taken < 0) windows[index].taken = cycle;
@@ -2596,6 +2629,7 @@ module tev_ref_model
       end
     end
     publish();
+    if (cycle <= cut_watch_last) cut_watch();
     port_word();
     builder_step();
     time_discards();
@@ -2626,6 +2660,7 @@ module tev_ref_model
     if (request == RqRunClear && cycle == request_end_high) request_done();
     land_word_counts();
     update_busy();
+    pause_before = pause;
   endtask
 
   always @(posedge clk or negedge rst_n) begin

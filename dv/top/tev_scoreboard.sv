@@ -11,6 +11,7 @@ module tev_scoreboard
   int next_fragment;
   int compared;
   int aborted;
+  evt_cnt_t aborted_evts[$];
   int skipped_at_reset;
   int errors;
   string first_error;
@@ -226,7 +227,14 @@ module tev_scoreboard
                number,
                expected[1][23:0]
                ));
+      else if (!tb_top.u_model.cut_allowed.exists(id))
+        report($sformatf(
+               "fragment %0d (evt %06h): abort trailer, but its readout had not started when the builder reset acted",
+               number,
+               expected[1][23:0]
+               ));
       aborted++;
+      aborted_evts.push_back(expected[1][23:0]);
       message = abort_error(seen, expected);
       if (message != "")
         report($sformatf("fragment %0d (evt %06h): %s", number, expected[1][23:0], message));
