@@ -335,7 +335,10 @@ within the cap for every link in the mask and zero for the others, each link's E
 word after its payload, its CRC word recomputed over the payload sent and two END
 words, the pad of an odd length, the word count and the fragment CRC. A fragment with
 an abort trailer must be a prefix of the model's fragment followed by a correct
-abort trailer with T1 zero. Its ``self_test`` task changes one bit of one word of a
+abort trailer with T1 zero. Only the fragment on the stream when a builder reset is
+written, or one whose first word is presented by A + 2 of the reset, may end this way
+(or one that ``pause`` holds back in those cycles), so an event whose readout had not
+started must come whole. Its ``self_test`` task changes one bit of one word of a
 model fragment at a time (bits 0, 15 and 31 of every word) and fails if either check
 lets the change through. ``top_r22_scoreboard`` runs it on six fragments with empty,
 odd, even and page-end lengths and links outside the mask, and then checks that the
@@ -452,6 +455,33 @@ model's bounds in every cycle and ends with every counter against it.
      - seven events that reach their link deadlines during a link reset, whose closes
        resume after it, and a header in the first cycle after the reset whose check
        waits for them and holds four words; the reset is measured in idle first
+   * - ``top_check_ahead_link_reset``
+     - every link skips an event and sends the header of the next one, and a link
+       reset of all links has its access phase in each cycle from the HEADER to two
+       cycles after the check, so that the header is dropped, or the check opens the
+       section that the reset closes with RESET
+   * - ``top_check_ahead_deadline``
+     - two events with the same first deadline cycle, and a header ahead by one whose
+       check comes one cycle before, in and after it
+   * - ``top_check_ahead_stray_count``
+     - the stray counter read back to back while a stray header with 62 words streams
+       in, first with no event in flight and then ahead by one of an event outside the
+       link mask, every read against the model's count as held in its first access
+       cycle
+   * - ``top_copy_masked_run``, ``top_copy_masked_random_*``
+     - sections right behind a run of up to six events outside the link mask, which
+       the link closes one a cycle, with the sections of all links back to back at
+       their own phases and some links sending the sections outside their mask. The
+       fixed case has seven events, LINK_EN ``0x1F0`` for the middle five, and links 9
+       and 11 with their last section right behind their first. In the random rounds
+       the section in front of a run has twelve payload words. The model must keep
+       every section of the mask
+   * - ``top_cut_first_word``, ``top_cut_last_word``
+     - a builder reset in every cycle from six before to three after the first word of
+       a fragment on an idle stream, and from five before to two after the last word of
+       the first of three fragments read out back to back. Each pass starts from
+       reset, and a pass without the reset gives the cycles. A fragment whose first
+       word left by A + 1 with more words left than can be queued must be cut
    * - ``top_timeout_same_cycle``, ``top_log_run_clear``
      - two pairs of timeouts found in one cycle, with claims and reserves set so that
        ``busy`` shows their order, and log entries and their stamps across a run
