@@ -354,6 +354,12 @@ What the model does not predict:
   order of timeout entries that depends on such a slot (see Timeout entries).
 * Page numbers and banks, which are not visible at the ports. The RTL assertions on
   line FIFO overflow and page ownership cover them in every top-level test.
+* A short section right behind a run of events outside the link's mask, or a header
+  ahead by one soon after the check that opens the section before it, which the link
+  may give up while a copy is still missing (Header check). The model keeps the
+  section, so the tests that send such runs give the section in front of a run
+  enough payload words for the copies to arrive. A header ahead by one soon after a
+  close is decided from the stray counter, as described under Top-level tests.
 
 Top-level tests
 ---------------
