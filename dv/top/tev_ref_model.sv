@@ -225,6 +225,9 @@ module tev_ref_model
 
   // COUNTERS
   int link_count[NumLinks][8];
+  int link_count_entry[NumLinks][8];  // at the start of this cycle
+  int link_count_entry_before[NumLinks][8];  // and of the cycle before
+  int read_link_count[NumLinks][8];  // as held in the access phase of the last read
   int word_count_now[NumLinks][2];  // stray and code-error words of this cycle
   int word_count_before[NumLinks][2];  // and of the cycle before
   int viol_count[16];
@@ -398,6 +401,18 @@ module tev_ref_model
   int port_queue[$];  // published readouts in stream order, not yet started
   int port_id;  // event whose fragment is on the stream, -1 for none
   int port_words;
+
+  // FRAGMENTS THAT A BUILDER RESET MAY CUT
+  // A readout has started once the first word of its fragment is presented. The reset
+  // acts from A + 1, so a first word presented by A + 2 may belong to the readout it
+  // cuts, and every later fragment is sent whole. A fragment held back by pause in
+  // those cycles may also be cut, since its first word is not presented there.
+  localparam longint CutFirstWordLast = 2;  // cycles after A
+  bit cut_allowed[int];  // events whose fragment may end with an abort trailer
+  longint port_first_at[int];  // cycle of the transfer of the first word, by event
+  longint port_last_at[int];  // and of the last word
+  longint cut_watch_last;  // last cycle whose first word belongs to the cut readout
+  bit pause_before;
   longint reset_end_high;  // latest end of the last builder reset
 
   // RECOVERY REQUEST IN PROGRESS
@@ -650,6 +665,11 @@ module tev_ref_model
     port_queue.delete();
     port_id = -1;
     port_words = 0;
+    cut_allowed.delete();
+    port_first_at.delete();
+    port_last_at.delete();
+    cut_watch_last = -1;
+    pause_before = 0;
     reset_end_high = -1;
     model_busy = 1'b1;
     model_causes = '0;
@@ -2113,6 +2133,9 @@ module tev_ref_model
     int pages;
     int index;
     builder_resets++;
+    cut_watch_last = cycle + CutFirstWordLast;
+    if (port_id >= 0) cut_allowed[port_id] = 1;
+    cut_watch();
     pages = 0;
     if (read_active) begin
       index = window_of(read_id);
@@ -2144,6 +2167,13 @@ module tev_ref_model
       read_last_done = cycle;
     end
     clamp_cut_windows(request_end_high);
+  endtask
+
+  // The fragment whose first word is presented in this cycle, or the next one while
+  // pause holds it back
+  task automatic cut_watch();
+    if (port_id >= 0 || port_queue.size() == 0) return;
+    if ((rdo_valid && rdo_word.first) || pause || pause_before) cut_allowed[port_queue[0]] = 1;
   endtask
 
   // REGISTERS OF THE NEW UNITS
@@ -2245,8 +2275,12 @@ module tev_ref_model
     int kept[$];
     int waiting[$];
     foreach (exp_ids[index]) begin
-      if (!(exp_ids[index] inside {issue_queue})) kept.push_back(exp_ids[index]);
-      else exp_words.delete(exp_ids[index]);
+      if (!(exp_ids[index] inside {issue_queue})) begin
+        kept.push_back(exp_ids[index]);
+        cut_allowed[exp_ids[index]] = 1;
+      end else begin
+        exp_words.delete(exp_ids[index]);
+      end
     end
     exp_ids = kept;
     foreach (port_queue[index])
@@ -2349,8 +2383,10 @@ module tev_ref_model
     if (rdo_word.first) begin
       port_id = port_queue.size() > 0 ? port_queue.pop_front() : -1;
       port_words = 0;
+      port_first_at[port_id] = cycle;
     end
     port_words++;
+    if (rdo_word.last) port_last_at[port_id] = cycle;
     index = port_id >= 0 ? window_of(port_id) : -1;
     if (index >= 0 && !windows[index].cut) begin
       if (windows[index].taken < 0) windows[index].taken = cycle;
@@ -2520,7 +2556,8 @@ module tev_ref_model
     dt_high[DtTotal] += longint'(busy_high);
   endtask
 
-  // A read returns the value held in its first access cycle
+  // A read returns the value held in its first access cycle. The counts that the
+  // register has made up to S are those landed before the model's cycle A1 - 1.
   task automatic note_read();
     bit first_access;
     first_access = apb_req.psel && apb_req.penable && apb_setup_before;
@@ -2536,6 +2573,7 @@ module tev_ref_model
     read_filled = filled;
     read_recovery_low = held_now.recovery_low;
     read_recovery_high = held_now.recovery_high;
+    read_link_count = link_count_entry_before;
   endtask
 
   // CYCLE
@@ -2560,6 +2598,8 @@ module tev_ref_model
     if (request == RqRunClear && cycle == request_start + 3) tb_top.u_ref_log.rotation_restart();
     irq_set_now = '0;
     halt_now = 0;
+    link_count_entry_before = link_count_entry;
+    link_count_entry = link_count;
     write_access = apb_req.psel && apb_req.penable && apb_setup_before && apb_req.pwrite;
     note_read();
 
@@ -2589,6 +2629,7 @@ module tev_ref_model
       end
     end
     publish();
+    if (cycle <= cut_watch_last) cut_watch();
     port_word();
     builder_step();
     time_discards();
@@ -2619,6 +2660,7 @@ module tev_ref_model
     if (request == RqRunClear && cycle == request_end_high) request_done();
     land_word_counts();
     update_busy();
+    pause_before = pause;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
