@@ -965,7 +965,11 @@ Writing ``CMD.BUILDER_RESET`` restarts the builder without stopping the run.
 ``STATUS.BUILDER_RESET_ACTIVE`` and busy cause *recovery* are high until it is done.
 A discard in progress runs to its end first. The readout in progress, if any, is cut
 as described under Cut fragments, and the rest of its pages are returned. Events
-whose readout has not started stay queued and are sent whole after the reset. At
+whose readout has not started stay queued and are sent whole after the reset. A
+readout has started when the readout interface has taken the first word of its
+fragment from the builder, which it does at the latest in A + 1. On an idle stream
+with ``rdo_ready`` high and ``pause`` low, that is a fragment whose first word is
+presented in A + 2 or earlier. At
 most one readout is in progress at any time, so a builder reset cuts at most one
 fragment, and every other accepted event is sent whole and in order.
 
