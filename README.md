@@ -117,7 +117,8 @@ core-minutes.
   counters, interrupt and halt mask. Waiting timeout entries are made in rotation over
   the slots, so a timeout waits for at most seven others.
 - Eight event slots, an ordered event queue in L1A order, a registered copy bus from
-  which every link loads its expected event and the one after it, an accept bus that
+  which every link loads the first event that it will compare a header with and the
+  one after it, fetched while the section before is still arriving, an accept bus that
   carries each L1-accepted event in the cycle after its accept, and readout or
   discard commands to the builder strictly in order.
 - Busy two cycles after the L0 that crosses a threshold, from slot and page counts
@@ -290,16 +291,17 @@ over every row of this RTL.
 
 | issue | reason |
 | --- | --- |
-| A link can give up as stray a header ahead by one (its expected event was skipped by the front end) whose HEADER comes within three cycles of the close that made its event the next one (`doc/interface.rst`, Header check). The section of that event is lost for the link, and the event closes without it. | The copy of the event after the expected one is sent on the copy bus after the close that asks for it, and a header is checked with it from the ninth cycle after the close. A front end that follows the protocol never meets this case, because its sections carry the expected event. |
+| A link can give up as stray a header ahead by one (its expected event was skipped by the front end) whose HEADER comes within three cycles of the close that made its event the next one, or, after a check that opens the section before it, before the cycle that Header check gives (`doc/interface.rst`). The section of that event is lost for the link, and the event closes without it. | The copy of the event after the expected one is sent on the copy bus after the close or the check that asks for it. A front end that follows the protocol never meets this case, because its sections carry the expected event. |
+| A link that receives nothing for the events outside its mask can lose a short section that follows one of its own sections at once with such events between them: its header is given up as stray, and its event closes MISSING. `doc/interface.rst` (Header check) gives the condition, fewer than max(k, 2) + 1 payload words in all among those of the section before after its check and the first two of the section itself, k being the number of events between, with the copy bus at its worst. A section behind a section of seven or more payload words is never lost this way. | The link fetches the copy of the next section's event once the section before has opened, and the copy bus can take up to max(k, 2) + 8 cycles from that check, while a header right behind a short section gives up its wait sooner. Closing the case needs a third copy a link (about 22,700 um2 by estimate, more than the area margin) or a faster copy bus in `tev_ctrl`. Until then a front end should send its sections of events outside the mask (they are counted stray and kept out of the fragment) or keep at least seven payload words a section. |
+| The top-level model always keeps the section behind a run of events outside a link's mask, and does not predict the copy waits after a check that opens a section (the case above and the wider window of a header ahead by one). | `top_copy_masked_random_*` give the section in front of each run twelve payload words, so the case is not reached. No top-level test sends a fifth payload word or an eighth word in the cycle of an ahead-by-one match of a waiting check. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
-| `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and fragments of accepted events go missing from the stream. | The cause is not found, and it is not settled whether the design or the model is wrong. The tests also fail on the RTL before the registered trigger write. Until this is settled, a builder reset under full load can lose events. |
+| `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
 | Five unit layouts miss their own budget after two rounds (Layout): `tev_mem_arb` setup at the slow corner by 0.161 ns (12 endpoints, best figure), `tev_regs` hold at the fast corner by 0.054 ns (160 endpoints), `tev_ctrl` hold at the fast corner by 0.013 ns (12), `tev_recovery` setup at the slow corner by 0.019 ns (1, a path from an input through the unit to an output, whose budget the split leaves too short), and `tev_desc_store` setup at the slow corner by 0.276 ns (1) on its last run, after its earlier run missed hold by 0.003 ns. | Measured by `make pnr UNIT=<unit>`. The assembled timing of the same layouts has no negative slack, so these are misses against the per-unit split, not between units. `make budget` does not check the budget of a path that runs through a unit from input to output, and the final-netlist split gives such a path in `tev_recovery` (`link_reset_active` to `rcv`) less time than its logic. |
 | `make pnr-top` fails on five unconstrained endpoints: `u_regs/fsm[123]`, `fsm[139]`, `fsm[142]`, `fsm[143]` and `u_regs/log_win_ready`. | Not investigated. They are inputs of the register file's model whose drivers carry no timing arc in the assembled netlist, most likely constant bits. The check counts an unconstrained endpoint as a failure, as it must. |
 | Every layout of this revision was made against the port table of the `make synth` netlist before the registered builder reset request, the registered log overflow and the delayed log clear. The committed `syn/port_budget.txt` is the split of the netlist of this RTL, on which `make budget` meets the path rule, and no unit has been laid out against it. | Before the guard flop of the injector lane, the netlist broke the path rule on the copy bus (`tev_ctrl` queue through `tev_link_rx` and the injector lane back into `tev_link_rx`), so `make budget` wrote no table. The two tables differ by 0.02 ns on the median port. The ports of the registered crossings moved by up to 5.9 ns (`reset_req` of the builder, `overflow` and `clear` of the trigger log and their ends in the register file and recovery controller), and the command output of the register file gets 0.88 ns more. |
-| The layouts of `tev_pattern_lane` and `tev_link_rx` are of the RTL before the guard flop of the injector lane (one flop a lane). | The lane was not laid out again in this revision. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
