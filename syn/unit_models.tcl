@@ -99,16 +99,21 @@ foreach port $data_inputs {
     puts $earliest "unused [get_full_name $port] 0"
   }
 }
+
 # An output that a tie cell drives has no arc in the model either. It is written with
 # its value, for make pnr-top to hold the pin at that value.
-foreach port [all_outputs] {
-  foreach pin [get_pins -of_objects [get_nets -of_objects $port]] {
-    if {[get_property $pin direction] ne "output"} {
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set net [$bterm getNet]
+  if {[$bterm getIoType] ne "OUTPUT" || $net eq "NULL"} {
+    continue
+  }
+  foreach iterm [$net getITerms] {
+    if {[$iterm getIoType] ne "OUTPUT"} {
       continue
     }
-    switch -glob [get_property [get_cells -of_objects $pin] ref_name] {
-      sg13g2_tiehi* { puts $earliest "constant [get_full_name $port] 1" }
-      sg13g2_tielo* { puts $earliest "constant [get_full_name $port] 0" }
+    switch -glob [[[$iterm getInst] getMaster] getName] {
+      sg13g2_tiehi* { puts $earliest "constant [$bterm getName] 1" }
+      sg13g2_tielo* { puts $earliest "constant [$bterm getName] 0" }
     }
   }
 }
