@@ -230,36 +230,31 @@ own insertion delay, as `make pnr-top` measured them on the layouts below:
 A pin may be up to 0.1 ns off these figures, the skew allowance of `make pnr-top` on
 setup and on hold.
 
-The layouts were made in two rounds against the port table of the `make synth`
-netlist before the registered builder reset request and the registered log crossings,
-not against the committed table of this RTL (Known issues). The first round took the insertion delays of
-earlier trees; the second took those measured on the first round's trees, and held
-the outputs of the block to the block's output hold. The table gives the second
-round, except for the link receiver and the injector lane (first round).
+Every unit was laid out again on this RTL, with the insertion delays of the earlier
+trees in `syn/pnr.mk`. All but `tev_recovery` were laid out against the port table of
+the `make synth` netlist of the RTL before the mended link receiver and builder,
+without through paths budgeted. `tev_recovery` was laid out against the committed
+table (Known issues).
 
 | unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow | hold fast (worst / total / failing) | DRC | state |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tev_link_rx` | 6,283 | 469 x 469 | +0.429 / 0 / 0 | +1.573 | +0.281 | +0.140 / 0 / 0 | 0 | signed off |
-| `tev_pattern_lane` | 807 | 360 x 300 | +0.356 / 0 / 0 | +1.235 | +0.194 | +0.174 / 0 / 0 | 0 | signed off, RTL before the guard flop |
-| `tev_page_alloc` | 3,389 | 800 x 520 | +0.365 / 0 / 0 | +1.399 | +0.257 | +0.101 / 0 / 0 | 0 | signed off |
+| `tev_link_rx` | 6,517 | 476 x 476 | +0.440 / 0 / 0 | +1.519 | +0.323 | +0.132 / 0 / 0 | 0 | signed off |
+| `tev_pattern_lane` | 826 | 360 x 300 | +0.182 / 0 / 0 | +1.037 | +0.180 | +0.195 / 0 / 0 | 0 | signed off |
+| `tev_page_alloc` | 3,384 | 800 x 520 | +0.491 / 0 / 0 | +1.538 | +0.249 | +0.097 / 0 / 0 | 0 | signed off |
 | `tev_rdo` | 1,720 | 258 x 258 | +0.300 / 0 / 0 | +1.926 | +0.306 | +0.056 / 0 / 0 | 0 | signed off |
-| `tev_trig_log` | 3,842 | 900 x 380 | +0.361 / 0 / 0 | +1.529 | +0.274 | +0.126 / 0 / 0 | 0 | signed off |
-| `tev_builder` | 9,285 | 590 x 590 | +0.618 / 0 / 0 | +1.376 | +0.269 | +0.137 / 0 / 0 | 0 | signed off |
-| `tev_desc_store` | 4,951 | 1,700 x 420 | -0.276 / -0.276 / 1 | +1.311 | +0.409 | +0.004 / 0 / 0 | 0 | missed setup; the first round met setup and missed hold by 0.003 ns |
-| `tev_ctrl` | 23,637 | 829 x 829 | +0.462 / 0 / 0 | +1.877 | +0.359 | -0.013 / -0.098 / 12 | 0 | missed hold (first round -0.025 ns, 21 endpoints) |
-| `tev_regs` | 15,880 | 802 x 802 | +0.035 / 0 / 0 | +0.528 | +0.387 | -0.054 / -1.965 / 160 | 0 | missed hold (first round -0.172 ns, 41 endpoints) |
-| `tev_mem_arb` | 22,121 | 3,380 x 1,980 | -0.161 / -1.302 / 12 | +1.608 | -0.001 | +0.034 / 0 / 0 | 0 | missed setup (first round -0.192 ns, 11 endpoints, and hold fast -0.127 ns) |
-| `tev_recovery` | 147 | 140 x 140 | -0.019 / -0.019 / 1 | +0.430 | +0.369 | +0.174 / 0 / 0 | 0 | missed setup, the same in both rounds |
+| `tev_trig_log` | 3,859 | 900 x 380 | +0.836 / 0 / 0 | +1.385 | +0.245 | +0.120 / 0 / 0 | 0 | signed off |
+| `tev_builder` | 9,266 | 589 x 589 | +0.532 / 0 / 0 | +1.472 | +0.269 | +0.133 / 0 / 0 | 0 | signed off |
+| `tev_desc_store` | 4,903 | 1,700 x 420 | +0.498 / 0 / 0 | +1.507 | +0.417 | +0.014 / 0 / 0 | 0 | signed off |
+| `tev_recovery` | 147 | 140 x 140 | +0.430 / 0 / 0 | +0.977 | +0.436 | +0.215 / 0 / 0 | 0 | signed off |
+| `tev_ctrl` | 23,618 | 829 x 829 | +0.258 / 0 / 0 | +1.789 | +0.349 | -0.005 / -0.019 / 8 | 0 | missed hold (earlier runs -0.013 ns and -0.025 ns) |
+| `tev_regs` | 15,917 | 802 x 802 | +0.417 / 0 / 0 | +1.063 | +0.397 | -0.030 / -1.716 / 136 | 0 | missed hold (earlier runs -0.054 ns and -0.172 ns) |
+MEMARB_ROW
 
 The figures come from `syn/pnr_report.sh` on the layouts of `make pnr UNIT=<unit>`.
-`make pnr-top` ran on these eleven layouts with the glue logic of the `make synth`
-netlist of the RTL before the guard flop of the injector lane. Between the units it
-finds no negative setup or hold slack at either corner. The hold misses of the unit
-layouts are on outputs (the command and configuration outputs of the register file,
-the outputs of the control unit), whose own-clock figure is pessimistic against the
-assembled timing by the difference between the configured and the measured insertion
-delay. The first round of `make pnr-top` found the outputs of the block 0.19 ns short
-of hold, which the block-output hold of the second round removed.
+The hold misses of `tev_ctrl` and `tev_regs` are on outputs (the configuration
+outputs of the register file, the outputs of the control unit), whose own-clock
+figure is pessimistic against the assembled timing by the difference between the
+configured and the measured insertion delay. PNRTOP_TEXT
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
 The descriptor store and the memory arbiter have their macros placed so that every
@@ -299,9 +294,8 @@ over every row of this RTL.
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
-| Five unit layouts miss their own budget after two rounds (Layout): `tev_mem_arb` setup at the slow corner by 0.161 ns (12 endpoints, best figure), `tev_regs` hold at the fast corner by 0.054 ns (160 endpoints), `tev_ctrl` hold at the fast corner by 0.013 ns (12), `tev_recovery` setup at the slow corner by 0.019 ns (1, a path from an input through the unit to an output, whose budget the split leaves too short), and `tev_desc_store` setup at the slow corner by 0.276 ns (1) on its last run, after its earlier run missed hold by 0.003 ns. | Measured by `make pnr UNIT=<unit>`. The assembled timing of the same layouts has no negative slack, so these are misses against the per-unit split, not between units. `make budget` does not check the budget of a path that runs through a unit from input to output, and the final-netlist split gives such a path in `tev_recovery` (`link_reset_active` to `rcv`) less time than its logic. |
-| `make pnr-top` fails on five unconstrained endpoints: `u_regs/fsm[123]`, `fsm[139]`, `fsm[142]`, `fsm[143]` and `u_regs/log_win_ready`. | Not investigated. They are inputs of the register file's model whose drivers carry no timing arc in the assembled netlist, most likely constant bits. The check counts an unconstrained endpoint as a failure, as it must. |
-| Every layout of this revision was made against the port table of the `make synth` netlist before the registered builder reset request, the registered log overflow and the delayed log clear. The committed `syn/port_budget.txt` is the split of the netlist of this RTL, on which `make budget` meets the path rule, and no unit has been laid out against it. | Before the guard flop of the injector lane, the netlist broke the path rule on the copy bus (`tev_ctrl` queue through `tev_link_rx` and the injector lane back into `tev_link_rx`), so `make budget` wrote no table. The two tables differ by 0.02 ns on the median port. The ports of the registered crossings moved by up to 5.9 ns (`reset_req` of the builder, `overflow` and `clear` of the trigger log and their ends in the register file and recovery controller), and the command output of the register file gets 0.88 ns more. |
+| Unit layouts that miss their own budget after two or more runs (Layout): `tev_ctrl` hold at the fast corner by 0.005 ns (8 endpoints, best of three runs), `tev_regs` hold at the fast corner by 0.030 ns (136 endpoints, best of three runs)MEMARB_KNOWN. | Measured by `make pnr UNIT=<unit>`. The misses are against the per-unit split, on outputs whose own-clock hold is pessimistic against the assembled timing, which `make pnr-top` checks (Layout). |
+| All layouts but `tev_recovery` were made against the port table of the `make synth` netlist of the RTL before the mended link receiver and builder, in which no path through a unit from an input to an output was budgeted. The committed `syn/port_budget.txt` is the split of the netlist of this RTL with those paths budgeted. | The layouts were started before that netlist existed and take hours. The two tables differ by 0.04 ns on the median port. They differ by up to 1.19 ns on the ports of paths through a unit and the ports that face them (`rcv` of the recovery controller and the register file, `reset_active` and `link_in` of the link receiver, `link_out` of the injector lane, `link_exp` of the control unit), and by 0.68 ns on the builder's `out_valid`, which now passes the gate that holds back a first word. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
