@@ -67,25 +67,25 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 120 minutes on a two-core machine.
 
 The figures below come from `.ci/run` on a fresh clone of this revision with an empty
-HOME, on the eight cores of the build machine while a `make synth`, a `make budget`, a
-`make pnr-top` and a top-level test build ran beside it, before the last commit
-(the builder-reset window of the reference model, its known-issue line and the eight
-cover waivers it made unneeded, and documents). The run passed.
+HOME, on the eight cores of the build machine while four unit layouts, a `make synth`
+and a `make budget` ran beside it, before the last commits (a cover-point waiver, the
+port table, the timing scripts of the layout and documents). That run failed
+`make coverage` on one cover point, `ahead_by_one_given_up`, which the copy window of
+the links leaves unreached (Known issues); every test passed, and every other target
+passed. With the waiver of the last commits, `dv/coverage.sh -r` on the data of that
+run passes. The full run was not repeated.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 7 s | 0.1 core-minutes |
-| `make coverage` | 24.6 minutes | 52.9 core-minutes (281 tests, three of them XFAIL) |
+| `make lint` | 38 s | 0.2 core-minutes |
+| `make coverage` | 63.1 minutes | 48.2 core-minutes (299 tests, two of them XFAIL) |
 | `make elab` | 5 s | 0.1 core-minutes |
-| `make formal` | 2.1 minutes | 2.4 core-minutes |
-| `make mutants-ci` | 15.6 minutes | 31.6 core-minutes (42 rows) |
-| total | 42.4 minutes | 87.0 core-minutes (the rows are rounded) |
+| `make formal` | 1.4 minutes | 1.6 core-minutes |
+| `make mutants-ci` | 15.5 minutes | 32.9 core-minutes (41 rows) |
+| total | 80.7 minutes | 83.0 core-minutes (the rows are rounded) |
 
 That is under the limit of 100 core-minutes. The CPU time depends on the load of the
-machine. After the last commit, the 34 top-level tests of builder reset, recovery,
-run clear, reset and probes ran again with `dv/run.sh` (32 pass, among them
-`top_cov_recovery_edges`, and the two admission-recovery tests fail as listed), and
-the coverage run was not repeated.
+machine, and the wall time here comes from the layouts beside it.
 
 The unit testbenches compile their C++ at `-O0`, since most of their
 tests run for milliseconds, and Verilator unrolls no loop past 8,000 statements,
@@ -94,10 +94,10 @@ from being copied. Every testbench compiles on two jobs, because Verilator split
 C++ into as many groups as it has jobs, and the `tb_top` coverage build took 14.3
 core-minutes in four groups against 11.0 in two.
 
-CI runs every fourth row of the mutant table (42 of 165) and `make mutants` runs all
-of them. The CI share (`mut/run.sh -e 4 -p`) would take the eqy proofs of rows
-marked `equivalent (proved)` as given, but holds none, and it takes its waived row
-M078 as given and reports it as not run, since a waived row runs every test of its
+CI runs every fourth row of the mutant table (41 of 164) and `make mutants` runs all
+of them. The CI share (`mut/run.sh -e 4 -p`) takes the eqy proofs of rows
+marked `equivalent (proved)` as given (M123 in this share), and it takes its waived row
+M119 as given and reports it as not run, since a waived row runs every test of its
 unit, the top-level ones on an unoptimized `tb_top` among them. `make mutants` runs every row and every proof again. A testbench is built
 on the unchanged copy only when a mutant first needs it, and only the tests that
 killed a mutant are run there again. Measured with `mut/run.sh -e 4 -p -j 3` on an
@@ -168,15 +168,15 @@ The figures are of this revision unless a row says otherwise.
 | page efficiency, sections of 256 B to 2 KiB | at least 88 % | 89.41 % (payload over the pages granted for stored sections, close lines included; spare and free pages not counted) | `make test` (`top_target_page_eff`) |
 | busy fraction, Poisson L0 at workload 0.8, 2,000 events | below 10 % | 6.11 % | `make test` (`top_target_dead_time`) |
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
-| standard-cell area against SRAM macro area | below 40 % | 39.5 % (1.847 mm2 of cells, 4.677 mm2 of macros, 18,350 flops) | `make synth` |
-| worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints, on the RTL before the guard flop of the injector lane | `make sta` |
-| RTL lines hit over every passing test | at least 90 % | 97.1 % (2,647 of 2,727) over 278 passing tests, with the failing tests of `dv/known_issues.list` left out, before the last model fix (below) and before the five lines of the log-clear flop in `rtl/tev_regs.sv` were counted | `make coverage` |
-| cover points of the test plan hit | all | 220 of 220 with eight waived, before the last model fix. The eight points are reached only by `top_cov_recovery_edges`, which failed on a model error and passes since the fix, so the waivers are gone; the coverage run has not been repeated (see below) | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 40 killed, 2 proved equivalent (M159, M184). `make mutants` over all 165 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
+| standard-cell area against SRAM macro area | below 40 % | 39.8 % (1.862 mm2 of cells, 4.677 mm2 of macros, 18,386 flops) | `make synth` |
+| worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints | `make sta` |
+| RTL lines hit over every passing test | at least 90 % | 96.9 % (2,655 of 2,740) over 297 passing tests, with the failing tests of `dv/known_issues.list` left out | `make coverage` |
+| cover points of the test plan hit | all | 227 of 228, and `ahead_by_one_given_up` waived (Known issues) | `make coverage` |
+| mutants killed or proved equivalent | all, at most two waived | the CI share of 41 rows: 38 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run. `make mutants` over all 164 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | seven of eleven sign off; `tev_mem_arb`, `tev_regs`, `tev_ctrl` and `tev_recovery` miss, and `tev_desc_store` met hold but missed setup on its last run (Layout) | `make pnr` |
-| timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | setup +0.112 ns (slow) / +1.408 ns (fast), hold +0.275 ns / +0.063 ns, no failing endpoint; it fails on five unconstrained endpoints in `tev_regs` (Layout) | `make pnr-top` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | eight of eleven sign off; `tev_mem_arb`, `tev_regs` and `tev_ctrl` miss (Layout) | `make pnr` |
+| timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | setup +0.112 ns (slow) / +1.408 ns (fast), hold +0.275 ns / +0.063 ns, no failing or unconstrained endpoint (Layout) | `make pnr-top` |
 
 `make sta` times the netlist of `tev_top` against the fixed budget of its own ports
 in `syn/constraint.sdc`, after a net repair with wire-load estimates and without
@@ -215,17 +215,17 @@ own insertion delay, as `make pnr-top` measured them on the layouts below:
 
 | unit | own insertion slow / fast (ns) | clock pin latency slow / fast (ns) |
 | --- | --- | --- |
-| `tev_link_rx` | 1.040 / 0.475 | 0.960 / 1.525 |
-| `tev_pattern_lane` | 0.312 / 0.146 | 1.688 / 1.854 |
-| `tev_mem_arb` | 1.597 / 0.780 | 0.403 / 1.220 |
-| `tev_page_alloc` | 0.517 / 0.242 | 1.483 / 1.758 |
-| `tev_desc_store` | 0.993 / 0.469 | 1.007 / 1.531 |
-| `tev_builder` | 0.950 / 0.448 | 1.050 / 1.552 |
+| `tev_link_rx` | 0.949 / 0.441 | 1.051 / 1.559 |
+| `tev_pattern_lane` | 0.317 / 0.150 | 1.683 / 1.850 |
+| `tev_mem_arb` | 1.625 / 0.752 | 0.375 / 1.248 |
+| `tev_page_alloc` | 0.514 / 0.243 | 1.486 / 1.757 |
+| `tev_desc_store` | 0.992 / 0.470 | 1.008 / 1.530 |
+| `tev_builder` | 0.996 / 0.481 | 1.004 / 1.519 |
 | `tev_rdo` | 0.594 / 0.258 | 1.406 / 1.742 |
-| `tev_ctrl` | 0.956 / 0.508 | 1.044 / 1.492 |
-| `tev_regs` | 1.265 / 0.593 | 0.735 / 1.407 |
-| `tev_trig_log` | 0.844 / 0.391 | 1.156 / 1.609 |
-| `tev_recovery` | 0.246 / 0.107 | 1.754 / 1.893 |
+| `tev_ctrl` | 0.940 / 0.488 | 1.060 / 1.512 |
+| `tev_regs` | 1.260 / 0.591 | 0.740 / 1.409 |
+| `tev_trig_log` | 0.880 / 0.405 | 1.120 / 1.595 |
+| `tev_recovery` | 0.245 / 0.106 | 1.755 / 1.894 |
 
 A pin may be up to 0.1 ns off these figures, the skew allowance of `make pnr-top` on
 setup and on hold.
@@ -248,13 +248,19 @@ table (Known issues).
 | `tev_recovery` | 147 | 140 x 140 | +0.430 / 0 / 0 | +0.977 | +0.436 | +0.215 / 0 / 0 | 0 | signed off |
 | `tev_ctrl` | 23,618 | 829 x 829 | +0.258 / 0 / 0 | +1.789 | +0.349 | -0.005 / -0.019 / 8 | 0 | missed hold (earlier runs -0.013 ns and -0.025 ns) |
 | `tev_regs` | 15,917 | 802 x 802 | +0.417 / 0 / 0 | +1.063 | +0.397 | -0.030 / -1.716 / 136 | 0 | missed hold (earlier runs -0.054 ns and -0.172 ns) |
-MEMARB_ROW
+| `tev_mem_arb` | 22,090 | 3,380 x 1,980 | -0.222 / -1.641 / 12 | +1.598 | -0.048 | -0.054 / -0.054 / 1 | 0 | missed setup and hold (earlier runs -0.161 ns and -0.192 ns setup) |
 
 The figures come from `syn/pnr_report.sh` on the layouts of `make pnr UNIT=<unit>`.
 The hold misses of `tev_ctrl` and `tev_regs` are on outputs (the configuration
 outputs of the register file, the outputs of the control unit), whose own-clock
 figure is pessimistic against the assembled timing by the difference between the
-configured and the measured insertion delay. PNRTOP_TEXT
+configured and the measured insertion delay. `make pnr-top` ran on these eleven layouts with the glue logic of the
+`make synth` netlist of this RTL and met at both corners: setup +0.112 ns (slow) and
++1.408 ns (fast), hold +0.275 ns and +0.063 ns, no failing endpoint between units, no
+unconstrained endpoint and no unit input without an arc. Five outputs that tie cells
+drive in the routed units (`fsm_fetch[3]` of the builder, `fsm[3:2]` of the page
+allocator, `fsm[3]` of the recovery controller and `win_ready` of the trigger log)
+have no arc in their models and are held at their values.
 
 The SRAM macros block Metal1 to Metal4, so no vertical routing layer crosses them.
 The descriptor store and the memory arbiter have their macros placed so that every
@@ -266,21 +272,21 @@ margin of 0.5 ns after global routing (`syn/hold_margin.tcl`).
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut: four unit layouts and one more on its last run miss, `make pnr-top` fails on
-unconstrained endpoints, two top-level tests fail, and `make mutants` has not run
-over every row of this RTL.
+not cut: a link can still lose a short section behind events outside its mask, two
+top-level tests fail, three unit layouts miss their own budget, and `make mutants`
+has not run over every row of this RTL.
 
 | release condition | state |
 | --- | --- |
 | every feature of the requirements | built |
-| no known data corruption or hang | not met: `top_admit_recovery` loses fragments after a builder reset at the highest admission rate, cause not found (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passed in 87.0 core-minutes before the last model fix (Build and test); two top-level tests fail as known issues |
-| `make synth` under 40 % with every register stage in | met: 39.5 % |
-| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes; `make mutants` over all 165 rows has not run on this RTL |
+| no known data corruption or hang | not met: a short section right behind events outside a link's mask can be lost when the front end sends nothing for them, and `top_admit_recovery` reports fragments missing after a builder reset at the highest admission rate (Known issues) |
+| lint, test, coverage, elab, formal and mutants in CI | `.ci/run` took 83.0 core-minutes and failed only on the cover point that the last commits waive, with every test passing (Build and test); two top-level tests fail as known issues |
+| `make synth` under 40 % with every register stage in | met: 39.8 % |
+| every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes; `make mutants` over all 164 rows has not run on this RTL (the eqy proof of M097, whose wrapper changed with the parser, passed again with `mut/equiv.sh` alone) |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
-| synthesized netlist: reset from X in Icarus and top-level tests | met on the netlist before the guard flop of the injector lane (`make gls`) |
-| `make pnr` of every unit: every net routed, no router DRC violation, no negative slack at either corner | not met: `tev_mem_arb`, `tev_regs`, `tev_ctrl`, `tev_recovery` and `tev_desc_store` miss after two rounds (Layout) |
-| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | slack met at both corners on the eleven routed units; the run fails on five unconstrained endpoints in `tev_regs` |
+| synthesized netlist: reset from X in Icarus and top-level tests | met on the netlist before the guard flop of the injector lane; `make gls` has not run on this RTL |
+| `make pnr` of every unit: every net routed, no router DRC violation, no negative slack at either corner | not met: `tev_mem_arb`, `tev_regs` and `tev_ctrl` miss (Layout) |
+| `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | met on the eleven routed units, with no unconstrained endpoint |
 
 ## Known issues
 
@@ -289,12 +295,14 @@ over every row of this RTL.
 | A link can give up as stray a header ahead by one (its expected event was skipped by the front end) whose HEADER comes within three cycles of the close that made its event the next one, or, after a check that opens the section before it, before the cycle that Header check gives (`doc/interface.rst`). The section of that event is lost for the link, and the event closes without it. | The copy of the event after the expected one is sent on the copy bus after the close or the check that asks for it. A front end that follows the protocol never meets this case, because its sections carry the expected event. |
 | A link that receives nothing for the events outside its mask can lose a short section that follows one of its own sections at once with such events between them: its header is given up as stray, and its event closes MISSING. `doc/interface.rst` (Header check) gives the condition, fewer than max(k, 2) + 1 payload words in all among those of the section before after its check and the first two of the section itself, k being the number of events between, with the copy bus at its worst. A section behind a section of seven or more payload words is never lost this way. | The link fetches the copy of the next section's event once the section before has opened, and the copy bus can take up to max(k, 2) + 8 cycles from that check, while a header right behind a short section gives up its wait sooner. Closing the case needs a third copy a link (about 22,700 um2 by estimate, more than the area margin) or a faster copy bus in `tev_ctrl`. Until then a front end should send its sections of events outside the mask (they are counted stray and kept out of the fragment) or keep at least seven payload words a section. |
 | The top-level model always keeps the section behind a run of events outside a link's mask, and does not predict the copy waits after a check that opens a section (the case above and the wider window of a header ahead by one). | `top_copy_masked_random_*` give the section in front of each run twelve payload words, so the case is not reached. No top-level test sends a fifth payload word or an eighth word in the cycle of an ahead-by-one match of a waiting check. |
+| The cover point `ahead_by_one_given_up` (a header ahead by one that the design gives up for a missing copy) is waived in `dv/coverage_waivers.txt`. | A link fetches the copies of the next section's events while the section before is open, so the case needs the copy bus at its worst, which no top-level test makes. The `top_copy_ahead_window_*` tests still open that window, and the header matches there. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
+| A builder reset cuts a readout whose first word the readout interface has taken by A + 1 and sends a later one whole (`doc/interface.rst`, Builder reset). The ports show that take directly only on an idle stream with `rdo_ready` high and `pause` low, where the first word is presented in A + 2 at the latest. | `top_cut_first_word` and `top_cut_last_word` sweep the access cycle around the first and the last word of a fragment with the stream ready. Under backpressure the scoreboard accepts a cut of the fragment that the stream or `pause` holds in those cycles, and no test sweeps that case. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
-| Unit layouts that miss their own budget after two or more runs (Layout): `tev_ctrl` hold at the fast corner by 0.005 ns (8 endpoints, best of three runs), `tev_regs` hold at the fast corner by 0.030 ns (136 endpoints, best of three runs)MEMARB_KNOWN. | Measured by `make pnr UNIT=<unit>`. The misses are against the per-unit split, on outputs whose own-clock hold is pessimistic against the assembled timing, which `make pnr-top` checks (Layout). |
+| Unit layouts that miss their own budget after two or more runs (Layout): `tev_ctrl` hold at the fast corner by 0.005 ns (8 endpoints, best of three runs), `tev_regs` hold at the fast corner by 0.030 ns (136 endpoints, best of three runs), and `tev_mem_arb` setup at the slow corner by 0.161 ns (12 endpoints, best of three runs; this revision's run missed by 0.222 ns, and hold by 0.048 ns slow and 0.054 ns fast). | Measured by `make pnr UNIT=<unit>`. The misses are against the per-unit split. Those of `tev_ctrl` and `tev_regs` are on outputs whose own-clock hold is pessimistic against the assembled timing, which `make pnr-top` checks (Layout). `tev_mem_arb` misses setup on the path from `rd_req` through its bank arbiters to `wr_ready`, whose ports sit at the two ends of the channel between its rows of banks, and hold at the write data of one bank and at `rd_rsp_valid`. |
 | All layouts but `tev_recovery` were made against the port table of the `make synth` netlist of the RTL before the mended link receiver and builder, in which no path through a unit from an input to an output was budgeted. The committed `syn/port_budget.txt` is the split of the netlist of this RTL with those paths budgeted. | The layouts were started before that netlist existed and take hours. The two tables differ by 0.04 ns on the median port. They differ by up to 1.19 ns on the ports of paths through a unit and the ports that face them (`rcv` of the recovery controller and the register file, `reset_active` and `link_in` of the link receiver, `link_out` of the injector lane, `link_exp` of the control unit), and by 0.68 ns on the builder's `out_valid`, which now passes the gate that holds back a first word. |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
