@@ -18,6 +18,7 @@ module tev_link_parse #(
     input  link_cur_t           exp,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                adv,            // closes the expected event
+    output logic                next_wait,      // the check goes on waiting for the next copy
     output logic                word_valid,
     output tev_pkg::link_word_t word_data,
     output logic                word_first,     // first stored word of a section
@@ -199,6 +200,7 @@ module tev_link_parse #(
   logic             close_later;  // the opened section ends, and closes in the next cycle
   logic             section_end;
   logic             abandon;  // a waiting check gives up, its header is stray
+  logic             wait_next;  // the verdict waits for the copy of the event after
   sec_len_t         base_len;  // section after the check of this cycle
   crc_t             base_crc;
   sec_flags_t       base_flags;
@@ -226,6 +228,7 @@ module tev_link_parse #(
     close_later      = 1'b0;
     section_end      = 1'b0;
     abandon          = 1'b0;
+    wait_next        = 1'b0;
     word_valid       = 1'b0;
     word_drop        = 1'b0;
     verdict          = VerdictNone;
@@ -257,7 +260,8 @@ module tev_link_parse #(
         verdict          = VerdictOpen;
         open_bc_mismatch = !bc_is_expected;
       end else if (exp.next_valid && !next_known) begin
-        verdict = VerdictWait;
+        verdict   = VerdictWait;
+        wait_next = 1'b1;
       end else if (evt_is_next && bc_is_next) begin
         // Ahead by one: the MISSING close is the close of this cycle, and the section
         // opens for the event that becomes expected. That event is never past its
@@ -467,6 +471,10 @@ module tev_link_parse #(
         state_next = StOut;
       end
     endcase
+
+    // The receiver fetches the copy of the event after the expected one for as long
+    // as the check goes on waiting for it.
+    next_wait = wait_next && check_next;
 
     // A section that the check opens for the event after the expected one cannot
     // close in the cycle of the MISSING close, so its close follows in the next cycle.

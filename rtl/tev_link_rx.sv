@@ -66,25 +66,25 @@ module tev_link_rx #(
   logic                adv;  // closes the expected event
 
   // EXPECTED EVENT COPIES
-  // The copies are kept for the window, the first event from the expected one on
-  // that the link will compare a header with, and for the event after it. Copy j
-  // holds the queue position of parity j among these two. Events that close without
-  // a section need no copy, so the window steps past them one a cycle, and it steps
-  // past the expected event once that event's section is open, so the copies of the
-  // next section's event come while the open section is still arriving. A step
-  // leaves the copy of the next event in place and frees the other. Loads do not
-  // depend on this cycle's step, so an event on the bus for two positions ahead is
-  // missed in the cycle of a step and asked for again. One copy loads a cycle, from
-  // the asked-for event if this link can use it and else from the accepted one, so
-  // one aligner serves both. An accepted event missed that way is asked for on the
-  // bus, where the rotation takes it in the next cycle, being the index after the
-  // one just loaded.
+  // The link keeps two entries in order, each a queue position with a copy of its
+  // event: the window, which is the first event from the expected one that the link
+  // does not close without a section, and the next such event after it. The window
+  // stays on the expected event until that event closes, so its copy is there for the
+  // whole of its section. A scout walks ahead over the events that close without a
+  // section, one a cycle, and stops at the next event that the link will compare a
+  // header with. It hands that event to the first free entry, also in the cycle in
+  // which the window's event closes and the entries shift, so the copy of the next
+  // section's event is asked for while the section before it is still arriving.
+  // A header that is not of the window event is compared with the event after the
+  // expected one. When the link closes that event without a section, the second entry
+  // fetches it instead, for as long as the check waits for it, and fetches its own
+  // event again afterwards.
+  // One copy loads a cycle, from the asked-for event if this link can use it and else
+  // from the accepted one, so one aligner serves both. Loads do not depend on a close
+  // in the same cycle: an entry that the scout fills in the cycle of a shift loads
+  // from the next cycle on.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
-
-  // section states of tev_link_parse, as in its fsm output
-  localparam logic [2:0] ParseBody = 3'd3;
-  localparam logic [2:0] ParseEnd2 = 3'd4;
 
   typedef logic [PtrWidth-1:0] ptr_t;
 
@@ -94,61 +94,126 @@ module tev_link_rx #(
   } copy_t;
 
   ptr_t                                at;  // queue position of the expected event
-  ptr_t                                win;  // queue position of the window
-  logic                                section_open;  // header check done, not closed
-  logic                                win_queued;
-  tev_pkg::slot_t                      win_slot;
-  logic                                win_skip;
-  logic                                step;
-  logic                                at_window;  // the window is the expected event
-  logic                                next_window;  // the window is the event after it
-  logic                                load_odd;  // parity of the loaded position
-  ptr_t                                load_ahead;
-  logic                                load_near;
-  ptr_t                                bus_at;
-  ptr_t                                bus_ahead;
-  logic                                bus_use;
-  ptr_t                                accept_at;
-  ptr_t                                accept_ahead;
-  logic                                accept_use;
-  logic             [             1:0] loaded;
-  logic             [             1:0] load;
-  copy_t                               copy                                             [2];
-  tev_pkg::slot_t                      exp_slot;
+  logic                                sel;  // entry of the window
+  logic             [             1:0] held;  // entry holds a queue position
+  ptr_t                                entry_pos                                               [2];
+  logic             [             1:0] loaded;  // copy of the entry's target
+  ptr_t                                scout;
+  logic                                ahead_q;  // second entry fetches the event after
+  logic                                next_wait;  // from the parser
+  ptr_t                                win;
   ptr_t                                next_at;
+  logic                                at_window;  // the window is the expected event
+  logic                                shift;  // the window's event closes
+  logic             [             1:0] in_use;  // entry has a target
+  ptr_t                                target                                                  [2];
+  logic                                scout_queued;
+  tev_pkg::slot_t                      scout_slot;
+  logic                                scout_found;  // the scout stands on an event to hand on
+  logic                                reserved;  // second entry held for the event after
+  logic                                fill;  // the scout hands its event on without a shift
+  logic                                fill_entry;
+  logic             [             1:0] want;  // entry still needs its copy
+  ptr_t                                want_pos                                                [2];
+  ptr_t                                bus_at;
+  ptr_t                                accept_at;
+  logic             [             1:0] bus_hit;
+  logic             [             1:0] accept_hit;
+  logic                                bus_use;
+  logic                                load_near;
+  logic                                load_entry;
+  logic             [             1:0] load;
+  copy_t                               copy                                                    [2];
+  logic                                sel_next;
+  logic             [             1:0] held_next;
+  ptr_t                                entry_pos_next                                          [2];
+  ptr_t                                scout_next;
+  logic             [             1:0] in_use_next;
+  ptr_t                                target_next                                             [2];
+  tev_pkg::slot_t                      exp_slot;
   tev_pkg::slot_t                      next_slot;
   logic             [Cfg.NumSlots-1:0] slot_skip;
   logic             [            12:0] bc_sum;
   tev_pkg::bc_cnt_t                    bc_wrap;
   copy_t                               load_copy;
 
-  // WINDOW
-  // The parser's state flops tell an open section, so the window leaves the
-  // expected event in the cycle after the check that opens its section.
-  assign section_open = !fsm[3] && (fsm[2:0] == ParseBody || fsm[2:0] == ParseEnd2);
-
   for (genvar s = 0; s < Cfg.NumSlots; s++) begin : g_slot_skip
     assign slot_skip[s] = !exp.enabled[s] || exp.timed_out[s];
   end
 
-  assign win_queued = win != ptr_t'(exp.tail);
-  assign win_slot = tev_pkg::slot_t'(exp.slots[win[IndexWidth-1:0]]);
-  assign win_skip = win_queued && slot_skip[win_slot];
-  assign at_window = win == at;
-  assign next_window = win == at + 1'b1;
-  assign step = at_window ? (adv || section_open) : win_skip;
+  // ENTRIES
+  assign win       = entry_pos[sel];
+  assign next_at   = at + 1'b1;
+  assign at_window = held[sel] && win == at;
+  assign shift     = adv && at_window;
+
+  for (genvar j = 0; j < 2; j++) begin : g_target
+    assign in_use[j] = held[j] || (sel != (j == 1) && ahead_q);
+    assign target[j] = (sel != (j == 1) && ahead_q) ? win + 1'b1 : entry_pos[j];
+  end
+
+  // SCOUT
+  assign scout_queued = scout - at < ptr_t'(exp.tail) - at;
+  assign scout_slot   = tev_pkg::slot_t'(exp.slots[scout[IndexWidth-1:0]]);
+  assign scout_found  = scout_queued && !slot_skip[scout_slot];
+
+  // The second entry held for the event after the expected one takes the scout's
+  // event only if that is the same event.
+  assign reserved     = ahead_q && scout != win + 1'b1;
+  assign fill         = scout_found && (!held[sel] || (!held[!sel] && !reserved));
+  assign fill_entry   = held[sel] ? !sel : sel;
+
+  always_comb begin
+    logic push;
+    sel_next       = sel;
+    held_next      = held;
+    entry_pos_next = entry_pos;
+    scout_next     = scout;
+    if (shift) begin
+      held_next[sel] = 1'b0;
+      sel_next       = !sel;
+    end
+    push = scout_found && (!held_next[sel_next] ||
+                           (!held_next[!sel_next] && !(reserved && !shift)));
+    if (push) begin
+      if (!held_next[sel_next]) begin
+        held_next[sel_next]      = 1'b1;
+        entry_pos_next[sel_next] = scout;
+      end else begin
+        held_next[!sel_next]      = 1'b1;
+        entry_pos_next[!sel_next] = scout;
+      end
+      scout_next = scout + 1'b1;
+    end else if (scout_queued && !scout_found) begin
+      scout_next = scout + 1'b1;
+    end
+    for (int unsigned j = 0; j < 2; j++) begin
+      logic second;
+      second         = sel_next != (j == 1);
+      in_use_next[j] = held_next[j] || (second && next_wait);
+      target_next[j] = (second && next_wait) ? entry_pos_next[sel_next] + 1'b1 : entry_pos_next[j];
+    end
+  end
 
   // SOURCE
-  assign bus_at = ptr_t'(exp.load_pos);
-  assign bus_ahead = bus_at - win;
-  assign bus_use = exp.load_valid && bus_ahead < ptr_t'(2) && !loaded[bus_at[0]];
-  assign accept_at = ptr_t'(exp.tail) - 1'b1;
-  assign accept_ahead = accept_at - win;
-  assign accept_use = exp.accept_valid && accept_ahead < ptr_t'(2) && !loaded[accept_at[0]];
+  // An entry wants the copy of its target, and a free entry that the scout fills
+  // wants the scout's event.
+  for (genvar j = 0; j < 2; j++) begin : g_want
+    assign want[j]     = !loaded[j] && (in_use[j] || (fill && fill_entry == (j == 1)));
+    assign want_pos[j] = in_use[j] ? target[j] : scout;
+  end
 
-  assign load_odd = bus_use ? bus_at[0] : accept_at[0];
-  assign load_ahead = bus_use ? bus_ahead : accept_ahead;
-  assign load_near = bus_use || accept_use;
+  assign bus_at    = ptr_t'(exp.load_pos);
+  assign accept_at = ptr_t'(exp.tail) - 1'b1;
+
+  for (genvar j = 0; j < 2; j++) begin : g_hit
+    assign bus_hit[j]    = exp.load_valid && want[j] && bus_at == want_pos[j];
+    assign accept_hit[j] = exp.accept_valid && want[j] && accept_at == want_pos[j];
+  end
+
+  assign bus_use    = bus_hit != '0;
+  assign load_near  = bus_use || accept_hit != '0;
+  assign load_entry = bus_use ? !bus_hit[0] : !accept_hit[0];
 
   // The bunch counter is aligned once, as it is copied.
   assign bc_sum = {1'b0, bus_use ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
@@ -157,7 +222,7 @@ module tev_link_rx #(
   assign load_copy.bc = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
 
   for (genvar j = 0; j < 2; j++) begin : g_copy
-    assign load[j] = load_near && load_odd == (j == 1) && !loaded[j];
+    assign load[j] = load_near && load_entry == (j == 1);
 
     tev_gated_reg #(
         .data_t(copy_t)
@@ -171,53 +236,72 @@ module tev_link_rx #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      at     <= '0;
-      win    <= '0;
-      loaded <= '0;
+      at        <= '0;
+      sel       <= 1'b0;
+      held      <= '0;
+      entry_pos <= '{default: '0};
+      loaded    <= '0;
+      scout     <= '0;
+      ahead_q   <= 1'b0;
     end else begin
+      // A copy stays only while its entry keeps the target that it was loaded for.
       for (int unsigned j = 0; j < 2; j++) begin
-        loaded[j] <= (loaded[j] || load[j]) && !(step && win[0] == (j == 1));
+        loaded[j] <= (loaded[j] || load[j]) && in_use_next[j] && target_next[j] == want_pos[j];
       end
       if (adv) begin
-        at <= at + 1'b1;
+        at <= next_at;
       end
-      if (step) begin
-        win <= win + 1'b1;
-      end
+      sel       <= sel_next;
+      held      <= held_next;
+      entry_pos <= entry_pos_next;
+      scout     <= scout_next;
+      ahead_q   <= next_wait;
     end
   end
 
   assign exp_slot  = tev_pkg::slot_t'(exp.slots[at[IndexWidth-1:0]]);
-  assign next_at   = at + 1'b1;
   assign next_slot = tev_pkg::slot_t'(exp.slots[next_at[IndexWidth-1:0]]);
 
-  // The parser sees a copy only while it is that of the expected event or of the
-  // event after it.
+  // The parser sees the window's copy only while the window is the expected event,
+  // and the second copy only while it is that of the event after it.
   always_comb begin
-    cur                = '0;
-    cur.valid          = at != ptr_t'(exp.tail);
-    cur.slot           = exp_slot;
-    cur.enabled        = exp.enabled[exp_slot];
-    cur.timed_out      = exp.timed_out[exp_slot];
-    cur.rejected       = exp.rejected[exp_slot];
-    cur.next_valid     = cur.valid && next_at != ptr_t'(exp.tail);
-    cur.next_enabled   = exp.enabled[next_slot];
-    cur.next_rejected  = exp.rejected[next_slot];
-    cur.copy           = at[0];
-    cur.ready          = at_window && (loaded[at[0]] || (load_near && load_ahead == '0));
-    cur.loaded[at[0]]  = at_window && loaded[at[0]];
-    cur.loaded[!at[0]] = (at_window || next_window) && loaded[!at[0]];
+    cur               = '0;
+    cur.valid         = at != ptr_t'(exp.tail);
+    cur.slot          = exp_slot;
+    cur.enabled       = exp.enabled[exp_slot];
+    cur.timed_out     = exp.timed_out[exp_slot];
+    cur.rejected      = exp.rejected[exp_slot];
+    cur.next_valid    = cur.valid && next_at != ptr_t'(exp.tail);
+    cur.next_enabled  = exp.enabled[next_slot];
+    cur.next_rejected = exp.rejected[next_slot];
+    cur.copy          = sel;
+    cur.ready         = at_window && (loaded[sel] || load[sel]);
+    cur.loaded[sel]   = at_window && loaded[sel];
+    cur.loaded[!sel]  = at_window && in_use[!sel] && target[!sel] == next_at && loaded[!sel];
     for (int unsigned j = 0; j < 2; j++) begin
       cur.evt[j] = copy[j].evt;
       cur.bc[j]  = copy[j].bc;
     end
   end
 
+  // Requests on the copy bus: the window's event first, and the second entry's event
+  // with it when that is the event after the window.
   always_comb begin
-    pos           = '0;
-    pos.pos       = tev_pkg::queue_pos_t'(win);
-    pos.need_exp  = !loaded[win[0]];
-    pos.need_next = !loaded[!win[0]];
+    logic need_win;
+    logic need_second;
+    need_win    = held[sel] && !loaded[sel];
+    need_second = in_use[!sel] && !loaded[!sel];
+    pos         = '0;
+    pos.pos     = tev_pkg::queue_pos_t'(held[sel] ? win : scout);
+    if (need_second && target[!sel] == win + 1'b1) begin
+      pos.need_exp  = need_win;
+      pos.need_next = 1'b1;
+    end else if (need_win || !need_second) begin
+      pos.need_exp = need_win;
+    end else begin
+      pos.pos      = tev_pkg::queue_pos_t'(target[!sel]);
+      pos.need_exp = 1'b1;
+    end
   end
 
   // PARSER
@@ -237,6 +321,7 @@ module tev_link_rx #(
       .link_in      (link_in),
       .exp          (cur),
       .adv          (adv),
+      .next_wait    (next_wait),
       .word_valid   (word_valid),
       .word_data    (word_data),
       .word_first   (word_first),
@@ -310,26 +395,50 @@ module tev_link_rx #(
   assert property (adv |-> cur.valid)
   else $error("tev_link_rx: close without an expected event");
 
-  // The window never passes an event that the link will compare a header with, so
-  // the copies are those of the expected event whenever a header is compared.
-  assert property (win - at <= ptr_t'(exp.tail) - at)
-  else $error("tev_link_rx: window outside the queue or behind the expected event");
+  // The entries stand in queue order from the expected event on: the window is the
+  // expected event or an event behind it, the second entry is behind the window, and
+  // the scout is behind both. Every held entry is a queued event.
+  function automatic ptr_t from_at(ptr_t p);
+    return p - at;
+  endfunction
 
-  assert property (cur.valid && cur.enabled && !cur.timed_out && !section_open |-> at_window)
-  else $error("tev_link_rx: window left an expected event whose section is not open");
+  assert property (from_at(scout) <= from_at(ptr_t'(exp.tail)))
+  else $error("tev_link_rx: scout outside the queue");
 
-  // A copy is loaded only with the position it stands for, and a loaded copy stays
-  // that of a queued event.
-  for (genvar j = 0; j < 2; j++) begin : g_copy_checks
-    assert property (load[j] |-> load_ahead == ptr_t'(win[0] != (j == 1)))
-    else $error("tev_link_rx: copy %0d loaded with another position", j);
+  assert property (held[!sel] |-> held[sel])
+  else $error("tev_link_rx: second entry held without a window");
 
-    assert property (loaded[j] && win[0] != (j == 1) |-> win_queued &&
-                     win + 1'b1 != ptr_t'(exp.tail))
-    else $error("tev_link_rx: copy %0d of a next event that is not queued", j);
+  for (genvar j = 0; j < 2; j++) begin : g_entry_checks
+    assert property (held[j] |-> from_at(
+        entry_pos[j]
+    ) < from_at(
+        ptr_t'(exp.tail)
+    ) && from_at(
+        entry_pos[j]
+    ) < from_at(
+        scout
+    ))
+    else $error("tev_link_rx: entry %0d outside the queue or past the scout", j);
 
-    assert property (loaded[j] && win[0] == (j == 1) |-> win_queued)
-    else $error("tev_link_rx: copy %0d of a window event that is not queued", j);
+    assert property (loaded[j] |-> in_use[j])
+    else $error("tev_link_rx: copy %0d kept for an entry without a target", j);
   end
+
+  assert property (held[!sel] |-> from_at(win) < from_at(entry_pos[!sel]))
+  else $error("tev_link_rx: second entry in front of the window");
+
+  // An expected event that the link compares a header with is the window, except in
+  // the cycle in which the scout hands it on.
+  assert property (cur.valid && cur.enabled && !cur.timed_out |-> at_window ||
+                   (!held[sel] && scout == at))
+  else $error("tev_link_rx: expected event with a section is not the window");
+
+  // The window stays on the expected event while its section is open.
+  assert property (!fsm[3] && fsm[2:0] inside {3'd3, 3'd4} && cur.valid && !cur.timed_out |->
+                   at_window)
+  else $error("tev_link_rx: window left the expected event of an open section");
+
+  assert property (ahead_q |-> at_window)
+  else $error("tev_link_rx: second entry fetches the event after while the window is not expected");
 
 endmodule

@@ -557,26 +557,12 @@ module tev_mec #(
   else $error("tev_mec: command out of L1A order");
 
   for (genvar l = 0; l < NumLinks; l++) begin : gen_link_checks
-    ptr_t at;
-    ptr_t at_before;
-    logic queued_before;
-
-    assign at = link_at[l];
-
-    always_ff @(posedge clk) begin
-      at_before     <= at;
-      queued_before <= at != tail;
-    end
-
-    assert property (at != at_before |-> at == at_before + 1'b1 && queued_before)
-    else $error("tev_mec: link %0d moved other than one step onto a queued event", l);
+    assert property (link_pos[l].need_exp || link_pos[l].need_next |-> link_at[l] - head < count)
+    else $error("tev_mec: link %0d asks for a position outside the queue", l);
 
     assert property (sec_done_valid[l] |->
                      state[sec_done[l].slot] == SLOT_ACQUIRE && !closed[sec_done[l].slot][l])
     else $error("tev_mec: link %0d closed a slot that is not acquiring, or twice", l);
-
-    assert property (cmd_valid |-> link_at[l] != head)
-    else $error("tev_mec: command before link %0d advanced past the event", l);
   end
 
   // The event on the bus is that of a queued position, and a position a link asks

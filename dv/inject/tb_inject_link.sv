@@ -35,7 +35,6 @@ module tb_inject_link;
   fsm_state_t                                     link_fsm;
   logic                                           reset_active;
   logic                                           adv;
-  logic                                           section_open;  // header check done
   logic                                           page_req;
   logic                                           page_grant;
   page_t                                          grant_page;
@@ -99,7 +98,6 @@ module tb_inject_link;
   );
 
   assign adv = u_link_rx.adv;
-  assign section_open = !link_fsm[3] && (link_fsm[2:0] == 3'd3 || link_fsm[2:0] == 3'd4);
 
   tev_tb_clock u_clock (.clk(clk));
 
@@ -111,7 +109,6 @@ module tb_inject_link;
       .clk             (clk),
       .rst_n           (rst_n),
       .adv             (adv),
-      .section_open    (section_open),
       .pos             (pos),
       .exp             (exp),
       .close_taken     (close_valid),

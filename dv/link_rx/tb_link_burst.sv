@@ -28,7 +28,6 @@ module tb_link_burst;
   link_pos_t    [  NumLinks-1:0] pos;
   link_cur_t                     cur           [NumLinks];
   logic         [  NumLinks-1:0] adv;
-  logic         [  NumLinks-1:0] section_open;
   logic         [  NumLinks-1:0] page_req;
   logic         [  NumLinks-1:0] page_grant;
   page_t                         grant_page;
@@ -52,7 +51,6 @@ module tb_link_burst;
   for (genvar link = 0; link < NumLinks; link++) begin : g_link
     assign assembly_used[link] = u_link.u_store.assembly_count != '0;
     assign adv[link] = u_link.adv;
-    assign section_open[link] = !fsm[link][3] && (fsm[link][2:0] == 3'd3 || fsm[link][2:0] == 3'd4);
 
     tev_link_rx #(
         .Cfg(Cfg)
@@ -182,7 +180,6 @@ module tb_link_burst;
       .clk             (clk),
       .rst_n           (rst_n),
       .adv             (adv),
-      .section_open    (section_open),
       .pos             (pos),
       .exp             (exp),
       .close_taken     (1'b0),

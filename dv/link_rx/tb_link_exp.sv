@@ -5,7 +5,6 @@ module tb_link_exp #(
     input logic clk,
     input logic rst_n,
     input logic [NumLinks-1:0] adv,
-    input logic [NumLinks-1:0] section_open,  // header check done, section not closed
     input tev_pkg::link_pos_t [NumLinks-1:0] pos,
     output tev_pkg::link_exp_t exp,
     input logic close_taken,  // a close was taken, its slot is free
@@ -21,7 +20,6 @@ module tb_link_exp #(
   bit slot_busy[NumSlots];
   int unsigned closes_taken;
   int unsigned advanced[NumLinks];  // queue index of each link's expected event
-  int unsigned window[NumLinks];  // queue index of the event each link keeps copies for
   bit bus_valid;
   int unsigned bus_event;
   bit accept_valid;
@@ -66,6 +64,11 @@ module tb_link_exp #(
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
 
+  // queue index of the position that a link reports
+  function automatic int unsigned reported(int unsigned link);
+    return advanced[link] + (int'(pos[link].pos) - advanced[link] % PosCount + PosCount) % PosCount;
+  endfunction
+
   // Events that the link asks for, the same rules as the controller's, from the
   // position the link reports.
   function automatic void add_wants(int unsigned link, ref int unsigned wants[$]);
@@ -73,7 +76,7 @@ module tb_link_exp #(
     bit          skip_now;
     bit          skip_next;
     int unsigned asked     [$];
-    at        = window[link];
+    at        = reported(link);
     skip_now  = closes_at_once(at);
     skip_next = closes_at_once(at + 1);
     if (pos[link].need_exp && at < ev_queued && !skip_now) asked.push_back(at);
@@ -103,7 +106,6 @@ module tb_link_exp #(
       asked_age.delete();
       for (int unsigned link = 0; link < NumLinks; link++) begin
         advanced[link] <= 0;
-        window[link]   <= 0;
       end
       for (int slot = 0; slot < NumSlots; slot++) slot_busy[slot] <= 1'b0;
     end else begin
@@ -114,24 +116,26 @@ module tb_link_exp #(
       int unsigned oldest;
       int unsigned lowest;
       lowest = ev_queued;
-      // The link reports the first event from its expected one on that it compares a
-      // header with, or the one after the expected event once the expected event's
-      // section is open. It moves there one event a cycle.
+      // A link asks for its window event, the first event from its expected one on
+      // that it compares a header with, and for the event after it or the next event
+      // that it compares a header with. Every position it asks for is a queued event
+      // at or after its expected one.
       for (int unsigned link = 0; link < NumLinks; link++) begin
         int unsigned at;
-        bit          step;
         at = advanced[link];
-        if (window[link] == at) step = adv[link] || section_open[link];
-        else step = window[link] < ev_queued && closes_at_once(window[link]);
         if (adv[link]) begin
           if (at >= ev_queued) error($sformatf("link %0d: adv without an expected event", link));
           at++;
           advanced[link] <= at;
         end
-        if (step) window[link] <= window[link] + 1;
         if (at < lowest) lowest = at;
-        if (int'(pos[link].pos) != int'(window[link] % PosCount))
-          error($sformatf("link %0d: position off the model", link));
+        if ((pos[link].need_exp || pos[link].need_next) && !(reported(
+                link
+            ) >= advanced[link] && reported(
+                link
+            ) < ev_queued))
+          error($sformatf("link %0d: asks for position %0d outside the queue", link, pos[link].pos
+                ));
       end
       ev_advanced <= lowest;
       found = 1'b0;

@@ -92,16 +92,10 @@ module tb_link_rx;
   // closes of the expected event, from inside the receiver
   assign adv = u_dut.adv;
 
-  // a section whose header check is done, from the state the parser reports
-  logic section_open;
-
-  assign section_open = !fsm[3] && (fsm[2:0] == 3'd3 || fsm[2:0] == 3'd4);
-
   tb_link_exp u_exp (
       .clk             (clk),
       .rst_n           (rst_n),
       .adv             (adv),
-      .section_open    (section_open),
       .pos             (pos),
       .exp             (exp),
       .close_taken     (close_valid && close_ready),
