@@ -66,23 +66,24 @@ module tev_link_rx #(
   logic                adv;  // closes the expected event
 
   // EXPECTED EVENT COPIES
-  // The link keeps two entries in order, each a queue position with a copy of its
-  // event: the window, which is the first event from the expected one that the link
-  // does not close without a section, and the next such event after it. The window
-  // stays on the expected event until that event closes, so its copy is there for the
-  // whole of its section. A scout walks ahead over the events that close without a
-  // section, one a cycle, and stops at the next event that the link will compare a
-  // header with. It hands that event to the first free entry, also in the cycle in
-  // which the window's event closes and the entries shift, so the copy of the next
-  // section's event is asked for while the section before it is still arriving.
+  // The link keeps two entries in queue order, each a queue position with a copy of
+  // its event: the window, which is the first event from the expected one that the
+  // link does not close without a section, and the next such event after it. The
+  // window stays on the expected event until that event closes, so its copy is there
+  // for the whole of its section. A scout walks ahead over the events that close
+  // without a section, one a cycle, and stops at the next event that the link will
+  // compare a header with. It hands that event to the first free entry, also in the
+  // cycle in which the window's event closes and the second entry becomes the window,
+  // so the copy of the next section's event is asked for while the section before it
+  // is still arriving.
   // A header that is not of the window event is compared with the event after the
   // expected one. When the link closes that event without a section, the second entry
   // fetches it instead, for as long as the check waits for it, and fetches its own
   // event again afterwards.
   // One copy loads a cycle, from the asked-for event if this link can use it and else
   // from the accepted one, so one aligner serves both. Loads do not depend on a close
-  // in the same cycle: an entry that the scout fills in the cycle of a shift loads
-  // from the next cycle on.
+  // in the same cycle: an entry that the scout fills in the cycle of a shift loads from
+  // the next cycle on.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
 
@@ -94,42 +95,41 @@ module tev_link_rx #(
   } copy_t;
 
   ptr_t                                at;  // queue position of the expected event
-  logic                                sel;  // entry of the window
-  logic             [             1:0] held;  // entry holds a queue position
-  ptr_t                                entry_pos                                               [2];
-  logic             [             1:0] loaded;  // copy of the entry's target
-  ptr_t                                scout;
+  ptr_t                                next_at;
+  logic                                sel;  // copy of the window
+  ptr_t                                win_pos;
+  logic                                win_held;
+  logic                                win_loaded;
+  ptr_t                                second_pos;
+  logic                                second_held;
+  logic                                second_loaded;
   logic                                ahead_q;  // second entry fetches the event after
   logic                                next_wait;  // from the parser
-  ptr_t                                win;
-  ptr_t                                next_at;
-  logic                                at_window;  // the window is the expected event
-  logic                                shift;  // the window's event closes
-  logic             [             1:0] in_use;  // entry has a target
-  ptr_t                                target                                                  [2];
+  ptr_t                                scout;
   logic                                scout_queued;
   tev_pkg::slot_t                      scout_slot;
   logic                                scout_found;  // the scout stands on an event to hand on
-  logic                                reserved;  // second entry held for the event after
-  logic                                fill;  // the scout hands its event on without a shift
-  logic                                fill_entry;
-  logic             [             1:0] want;  // entry still needs its copy
-  ptr_t                                want_pos                                                [2];
+  logic                                at_window;  // the window is the expected event
+  logic                                shift;  // the window's event closes
+  logic                                second_used;  // the second entry has a target
+  ptr_t                                second_target;
+  logic                                fill_window;
+  logic                                fill_second;
+  logic                                want_window;
+  logic                                want_second;
+  ptr_t                                window_match;
+  ptr_t                                second_match;
   ptr_t                                bus_at;
   ptr_t                                accept_at;
-  logic             [             1:0] bus_hit;
-  logic             [             1:0] accept_hit;
+  logic                                bus_window;
+  logic                                bus_second;
+  logic                                accept_window;
+  logic                                accept_second;
   logic                                bus_use;
-  logic                                load_near;
-  logic                                load_entry;
+  logic                                load_window;
+  logic                                load_second;
   logic             [             1:0] load;
   copy_t                               copy                                                    [2];
-  logic                                sel_next;
-  logic             [             1:0] held_next;
-  ptr_t                                entry_pos_next                                          [2];
-  ptr_t                                scout_next;
-  logic             [             1:0] in_use_next;
-  ptr_t                                target_next                                             [2];
   tev_pkg::slot_t                      exp_slot;
   tev_pkg::slot_t                      next_slot;
   logic             [Cfg.NumSlots-1:0] slot_skip;
@@ -142,88 +142,48 @@ module tev_link_rx #(
   end
 
   // ENTRIES
-  assign win       = entry_pos[sel];
-  assign next_at   = at + 1'b1;
-  assign at_window = held[sel] && win == at;
-  assign shift     = adv && at_window;
-
-  for (genvar j = 0; j < 2; j++) begin : g_target
-    assign in_use[j] = held[j] || (sel != (j == 1) && ahead_q);
-    assign target[j] = (sel != (j == 1) && ahead_q) ? win + 1'b1 : entry_pos[j];
-  end
+  // The event after the expected one is fetched only while the window is the
+  // expected event, so it is next_at.
+  assign next_at       = at + 1'b1;
+  assign at_window     = win_held && win_pos == at;
+  assign shift         = adv && at_window;
+  assign second_used   = second_held || ahead_q;
+  assign second_target = ahead_q ? next_at : second_pos;
 
   // SCOUT
-  assign scout_queued = scout - at < ptr_t'(exp.tail) - at;
-  assign scout_slot   = tev_pkg::slot_t'(exp.slots[scout[IndexWidth-1:0]]);
-  assign scout_found  = scout_queued && !slot_skip[scout_slot];
+  assign scout_queued  = scout - at < ptr_t'(exp.tail) - at;
+  assign scout_slot    = tev_pkg::slot_t'(exp.slots[scout[IndexWidth-1:0]]);
+  assign scout_found   = scout_queued && !slot_skip[scout_slot];
 
-  // The second entry held for the event after the expected one takes the scout's
+  // A second entry that fetches the event after the expected one takes the scout's
   // event only if that is the same event.
-  assign reserved     = ahead_q && scout != win + 1'b1;
-  assign fill         = scout_found && (!held[sel] || (!held[!sel] && !reserved));
-  assign fill_entry   = held[sel] ? !sel : sel;
-
-  always_comb begin
-    logic push;
-    sel_next       = sel;
-    held_next      = held;
-    entry_pos_next = entry_pos;
-    scout_next     = scout;
-    if (shift) begin
-      held_next[sel] = 1'b0;
-      sel_next       = !sel;
-    end
-    push = scout_found && (!held_next[sel_next] ||
-                           (!held_next[!sel_next] && !(reserved && !shift)));
-    if (push) begin
-      if (!held_next[sel_next]) begin
-        held_next[sel_next]      = 1'b1;
-        entry_pos_next[sel_next] = scout;
-      end else begin
-        held_next[!sel_next]      = 1'b1;
-        entry_pos_next[!sel_next] = scout;
-      end
-      scout_next = scout + 1'b1;
-    end else if (scout_queued && !scout_found) begin
-      scout_next = scout + 1'b1;
-    end
-    for (int unsigned j = 0; j < 2; j++) begin
-      logic second;
-      second         = sel_next != (j == 1);
-      in_use_next[j] = held_next[j] || (second && next_wait);
-      target_next[j] = (second && next_wait) ? entry_pos_next[sel_next] + 1'b1 : entry_pos_next[j];
-    end
-  end
+  assign fill_window   = scout_found && !win_held;
+  assign fill_second   = scout_found && win_held && !second_held && !(ahead_q && scout != next_at);
 
   // SOURCE
-  // An entry wants the copy of its target, and a free entry that the scout fills
-  // wants the scout's event.
-  for (genvar j = 0; j < 2; j++) begin : g_want
-    assign want[j]     = !loaded[j] && (in_use[j] || (fill && fill_entry == (j == 1)));
-    assign want_pos[j] = in_use[j] ? target[j] : scout;
-  end
-
-  assign bus_at    = ptr_t'(exp.load_pos);
-  assign accept_at = ptr_t'(exp.tail) - 1'b1;
-
-  for (genvar j = 0; j < 2; j++) begin : g_hit
-    assign bus_hit[j]    = exp.load_valid && want[j] && bus_at == want_pos[j];
-    assign accept_hit[j] = exp.accept_valid && want[j] && accept_at == want_pos[j];
-  end
-
-  assign bus_use    = bus_hit != '0;
-  assign load_near  = bus_use || accept_hit != '0;
-  assign load_entry = bus_use ? !bus_hit[0] : !accept_hit[0];
+  assign want_window   = !win_loaded && (win_held || fill_window);
+  assign want_second   = !second_loaded && (second_used || fill_second);
+  assign window_match  = win_held ? win_pos : scout;
+  assign second_match  = second_used ? second_target : scout;
+  assign bus_at        = ptr_t'(exp.load_pos);
+  assign accept_at     = ptr_t'(exp.tail) - 1'b1;
+  assign bus_window    = exp.load_valid && want_window && bus_at == window_match;
+  assign bus_second    = exp.load_valid && want_second && bus_at == second_match;
+  assign accept_window = exp.accept_valid && want_window && accept_at == window_match;
+  assign accept_second = exp.accept_valid && want_second && accept_at == second_match;
+  assign bus_use       = bus_window || bus_second;
+  assign load_window   = bus_window || (!bus_use && accept_window);
+  assign load_second   = bus_second || (!bus_use && !accept_window && accept_second);
+  assign load[0]       = sel ? load_second : load_window;
+  assign load[1]       = sel ? load_window : load_second;
 
   // The bunch counter is aligned once, as it is copied.
-  assign bc_sum = {1'b0, bus_use ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
+  assign bc_sum        = {1'b0, bus_use ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
   assign load_copy.evt = bus_use ? exp.load_evt : exp.accept_evt;
-  assign bc_wrap = bc_sum[11:0] - orbit_len;
-  assign load_copy.bc = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
+  assign bc_wrap       = bc_sum[11:0] - orbit_len;
+  assign load_copy.bc  = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
 
   for (genvar j = 0; j < 2; j++) begin : g_copy
-    assign load[j] = load_near && load_entry == (j == 1);
-
     tev_gated_reg #(
         .data_t(copy_t)
     ) u_copy (
@@ -234,28 +194,52 @@ module tev_link_rx #(
     );
   end
 
+  // In a shift the second entry becomes the window and the scout's event the second
+  // entry. The second copy stays only while its target does not change.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      at        <= '0;
-      sel       <= 1'b0;
-      held      <= '0;
-      entry_pos <= '{default: '0};
-      loaded    <= '0;
-      scout     <= '0;
-      ahead_q   <= 1'b0;
+      at            <= '0;
+      sel           <= 1'b0;
+      win_pos       <= '0;
+      win_held      <= 1'b0;
+      win_loaded    <= 1'b0;
+      second_pos    <= '0;
+      second_held   <= 1'b0;
+      second_loaded <= 1'b0;
+      ahead_q       <= 1'b0;
+      scout         <= '0;
     end else begin
-      // A copy stays only while its entry keeps the target that it was loaded for.
-      for (int unsigned j = 0; j < 2; j++) begin
-        loaded[j] <= (loaded[j] || load[j]) && in_use_next[j] && target_next[j] == want_pos[j];
-      end
       if (adv) begin
         at <= next_at;
       end
-      sel       <= sel_next;
-      held      <= held_next;
-      entry_pos <= entry_pos_next;
-      scout     <= scout_next;
-      ahead_q   <= next_wait;
+      ahead_q <= next_wait;
+      if (shift) begin
+        sel           <= !sel;
+        second_loaded <= 1'b0;
+        if (second_held) begin
+          win_pos     <= second_pos;
+          win_loaded  <= (second_loaded || load_second) && !ahead_q;
+          second_pos  <= scout;
+          second_held <= scout_found;
+        end else begin
+          win_pos    <= scout;
+          win_held   <= scout_found;
+          win_loaded <= load_second && !ahead_q;
+        end
+      end else begin
+        win_loaded    <= win_loaded || load_window;
+        second_loaded <= (second_loaded || load_second) && ahead_q == next_wait;
+        if (fill_window) begin
+          win_pos  <= scout;
+          win_held <= 1'b1;
+        end else if (fill_second) begin
+          second_pos  <= scout;
+          second_held <= 1'b1;
+        end
+      end
+      if (scout_queued && (scout_found ? shift || fill_window || fill_second : 1'b1)) begin
+        scout <= scout + 1'b1;
+      end
     end
   end
 
@@ -275,33 +259,22 @@ module tev_link_rx #(
     cur.next_enabled  = exp.enabled[next_slot];
     cur.next_rejected = exp.rejected[next_slot];
     cur.copy          = sel;
-    cur.ready         = at_window && (loaded[sel] || load[sel]);
-    cur.loaded[sel]   = at_window && loaded[sel];
-    cur.loaded[!sel]  = at_window && in_use[!sel] && target[!sel] == next_at && loaded[!sel];
+    cur.ready         = at_window && (win_loaded || load_window);
+    cur.loaded[sel]   = at_window && win_loaded;
+    cur.loaded[!sel]  = at_window && second_loaded && (ahead_q || second_pos == next_at);
     for (int unsigned j = 0; j < 2; j++) begin
       cur.evt[j] = copy[j].evt;
       cur.bc[j]  = copy[j].bc;
     end
   end
 
-  // Requests on the copy bus: the window's event first, and the second entry's event
-  // with it when that is the event after the window.
+  // requests on the copy bus
   always_comb begin
-    logic need_win;
-    logic need_second;
-    need_win    = held[sel] && !loaded[sel];
-    need_second = in_use[!sel] && !loaded[!sel];
-    pos         = '0;
-    pos.pos     = tev_pkg::queue_pos_t'(held[sel] ? win : scout);
-    if (need_second && target[!sel] == win + 1'b1) begin
-      pos.need_exp  = need_win;
-      pos.need_next = 1'b1;
-    end else if (need_win || !need_second) begin
-      pos.need_exp = need_win;
-    end else begin
-      pos.pos      = tev_pkg::queue_pos_t'(target[!sel]);
-      pos.need_exp = 1'b1;
-    end
+    pos           = '0;
+    pos.pos       = tev_pkg::queue_pos_t'(win_pos);
+    pos.need_exp  = win_held && !win_loaded;
+    pos.next_pos  = tev_pkg::queue_pos_t'(second_target);
+    pos.need_next = second_used && !second_loaded;
   end
 
   // PARSER
@@ -398,39 +371,45 @@ module tev_link_rx #(
   // The entries stand in queue order from the expected event on: the window is the
   // expected event or an event behind it, the second entry is behind the window, and
   // the scout is behind both. Every held entry is a queued event.
-  function automatic ptr_t from_at(ptr_t p);
-    return p - at;
+  function automatic ptr_t from_at(ptr_t position);
+    return position - at;
   endfunction
 
   assert property (from_at(scout) <= from_at(ptr_t'(exp.tail)))
   else $error("tev_link_rx: scout outside the queue");
 
-  assert property (held[!sel] |-> held[sel])
-  else $error("tev_link_rx: second entry held without a window");
+  assert property (win_held |-> from_at(
+      win_pos
+  ) < from_at(
+      ptr_t'(exp.tail)
+  ) && from_at(
+      win_pos
+  ) < from_at(
+      scout
+  ))
+  else $error("tev_link_rx: window outside the queue or past the scout");
 
-  for (genvar j = 0; j < 2; j++) begin : g_entry_checks
-    assert property (held[j] |-> from_at(
-        entry_pos[j]
-    ) < from_at(
-        ptr_t'(exp.tail)
-    ) && from_at(
-        entry_pos[j]
-    ) < from_at(
-        scout
-    ))
-    else $error("tev_link_rx: entry %0d outside the queue or past the scout", j);
+  assert property (second_held |-> win_held && from_at(
+      win_pos
+  ) < from_at(
+      second_pos
+  ) && from_at(
+      second_pos
+  ) < from_at(
+      scout
+  ))
+  else $error("tev_link_rx: second entry out of order");
 
-    assert property (loaded[j] |-> in_use[j])
-    else $error("tev_link_rx: copy %0d kept for an entry without a target", j);
-  end
+  assert property (!win_held |-> !win_loaded && !second_held)
+  else $error("tev_link_rx: copy or second entry without a window");
 
-  assert property (held[!sel] |-> from_at(win) < from_at(entry_pos[!sel]))
-  else $error("tev_link_rx: second entry in front of the window");
+  assert property (second_loaded |-> second_used)
+  else $error("tev_link_rx: second copy kept without a target");
 
   // An expected event that the link compares a header with is the window, except in
   // the cycle in which the scout hands it on.
   assert property (cur.valid && cur.enabled && !cur.timed_out |-> at_window ||
-                   (!held[sel] && scout == at))
+                   (!win_held && scout == at))
   else $error("tev_link_rx: expected event with a section is not the window");
 
   // The window stays on the expected event while its section is open.

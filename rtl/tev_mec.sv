@@ -289,6 +289,7 @@ module tev_mec #(
   typedef logic [NumSlots-1:0] onehot_t;
 
   ptr_t     link_at                                                                [NumLinks];
+  ptr_t     link_next                                                              [NumLinks];
   onehot_t  wanted;
   onehot_t  on_bus;
   onehot_t  pick;
@@ -302,39 +303,17 @@ module tev_mec #(
   evt_cnt_t accept_evt;
   bc_cnt_t  accept_bc;
 
-  // A link closes an event outside its mask or past its deadline without reading
-  // its copy, one such event a cycle. While its expected event is one of them, the
-  // link is sent the event two positions ahead, which is the event after its
-  // expected one by the time it arrives, and not the event after the expected one
-  // if that closes the same way.
+  // Every link asks for at most two queued positions.
   always_comb begin
     wanted = '0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      ptr_t   next_at;
-      ptr_t   ahead_at;
-      logic   at_queued;
-      logic   next_queued;
-      index_t at_slot;
-      index_t next_slot;
-      logic   at_skip;
-      logic   next_skip;
-      link_at[l]  = ptr_t'(link_pos[l].pos);
-      next_at     = link_at[l] + 1'b1;
-      ahead_at    = link_at[l] + ptr_t'(2);
-      at_queued   = link_at[l] != tail;
-      next_queued = at_queued && next_at != tail;
-      at_slot     = queue[link_at[l][IndexWidth-1:0]];
-      next_slot   = queue[next_at[IndexWidth-1:0]];
-      at_skip     = !link_mask[at_slot][l] || link_late[at_slot];
-      next_skip   = !link_mask[next_slot][l] || link_late[next_slot];
-      if (link_pos[l].need_exp && at_queued && !at_skip) begin
+      link_at[l]   = ptr_t'(link_pos[l].pos);
+      link_next[l] = ptr_t'(link_pos[l].next_pos);
+      if (link_pos[l].need_exp) begin
         wanted[link_at[l][IndexWidth-1:0]] = 1'b1;
       end
-      if (link_pos[l].need_next && next_queued && !(at_skip && next_skip)) begin
-        wanted[next_at[IndexWidth-1:0]] = 1'b1;
-      end
-      if (at_skip && next_queued && ahead_at != tail) begin
-        wanted[ahead_at[IndexWidth-1:0]] = 1'b1;
+      if (link_pos[l].need_next) begin
+        wanted[link_next[l][IndexWidth-1:0]] = 1'b1;
       end
     end
   end
@@ -478,7 +457,6 @@ module tev_mec #(
   // every slot in L1A order appears exactly once between head and tail
   logic queue_ok;
   logic decided_prefix_ok;
-  logic pointers_ok;
   ptr_t count;
 
   assign count = tail - head;
@@ -486,7 +464,6 @@ module tev_mec #(
   always_comb begin
     queue_ok          = 1'b1;
     decided_prefix_ok = 1'b1;
-    pointers_ok       = 1'b1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       int unsigned seen;
       seen = 0;
@@ -509,11 +486,6 @@ module tev_mec #(
         decided_prefix_ok = 1'b0;
       end
     end
-    for (int unsigned l = 0; l < NumLinks; l++) begin
-      if (link_at[l] - head > count) begin
-        pointers_ok = 1'b0;
-      end
-    end
   end
 
   assert property (queue_ok)
@@ -521,9 +493,6 @@ module tev_mec #(
 
   assert property (decided_prefix_ok)
   else $error("tev_mec: L2 decisions out of queue order");
-
-  assert property (pointers_ok)
-  else $error("tev_mec: link pointer outside the event queue");
 
   assert property (count <= ptr_t'(NumSlots))
   else $error("tev_mec: event queue overflow");
@@ -557,8 +526,11 @@ module tev_mec #(
   else $error("tev_mec: command out of L1A order");
 
   for (genvar l = 0; l < NumLinks; l++) begin : gen_link_checks
-    assert property (link_pos[l].need_exp || link_pos[l].need_next |-> link_at[l] - head < count)
-    else $error("tev_mec: link %0d asks for a position outside the queue", l);
+    assert property (link_pos[l].need_exp |-> link_at[l] - head < count)
+    else $error("tev_mec: link %0d asks for a window outside the queue", l);
+
+    assert property (link_pos[l].need_next |-> link_next[l] - head < count)
+    else $error("tev_mec: link %0d asks for a second event outside the queue", l);
 
     assert property (sec_done_valid[l] |->
                      state[sec_done[l].slot] == SLOT_ACQUIRE && !closed[sec_done[l].slot][l])

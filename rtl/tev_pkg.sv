@@ -228,11 +228,12 @@ package tev_pkg;
     bc_cnt_t                            accept_bc;
   } link_exp_t;
 
-  // Link to MEC, from flops of the link
+  // Link to MEC, from flops of the link: the copies that the link asks for
   typedef struct packed {
     queue_pos_t pos;        // queue position of the window
     logic       need_exp;   // no copy of the window event yet
-    logic       need_next;  // no copy of the event after it yet
+    queue_pos_t next_pos;   // event of the second entry
+    logic       need_next;  // no copy of that event yet
   } link_pos_t;
 
   // Expected event as the link sees it. Copy pos[0] holds the expected event and the

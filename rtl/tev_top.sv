@@ -458,9 +458,9 @@ module tev_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Every loaded copy of a link equals the event that the controller's queue holds
-  // at the copy's position, with the bunch counter aligned as the specification
-  // gives it.
+  // Every copy of a link that its parser sees equals the event that the controller's
+  // queue holds at the copy's position, the expected event or the one after it, with
+  // the bunch counter aligned as the specification gives it.
   localparam int unsigned IndexWidth = $clog2(Cfg.NumSlots);
 
   for (genvar link = 0; link < Cfg.NumLinks; link++) begin : g_copy_check
@@ -470,8 +470,8 @@ module tev_top
       logic    [          12:0] bc_sum;
       bc_cnt_t                  bc_aligned;
 
-      assign index = link_pos[link].pos[IndexWidth-1:0] +
-          IndexWidth'((copy == 1) ^ link_pos[link].pos[0]);
+      assign index = g_link[link].u_link_rx.at[IndexWidth-1:0] +
+          IndexWidth'((copy == 1) != link_cur[link].copy);
       assign slot = link_exp[link].slots[index];
       assign bc_sum = {1'b0, u_ctrl.slot_bc[slot]} + {1'b0, ctl.bc_offset[link]};
       assign bc_aligned = (bc_sum >= {1'b0, ctl.orbit_len}) ?

@@ -251,21 +251,24 @@ module tb_ctrl;
     return !link_exp[l].enabled[s] || link_exp[l].timed_out[s];
   endfunction
 
-  always_comb begin
-    for (int l = 0; l < NumLinks; l++) begin
-      link_pos[l]           = '0;
-      link_pos[l].pos       = queue_pos_t'(link_at[l]);
-      link_pos[l].need_exp  = !copy_loaded[l][link_at[l]%2];
-      link_pos[l].need_next = !copy_loaded[l][(link_at[l]+1)%2];
-    end
-  end
-
   // A copy is needed when the receiver would read it: the expected event unless it
   // closes at once, and the next event unless both close at once.
   function automatic bit copy_needed(int l, int copy);
     if (copy == link_at[l] % 2) return view_valid(l) && !view_skip(l, 0);
     return view_next_valid(l) && !(view_skip(l, 0) && view_skip(l, 1));
   endfunction
+
+  // The modelled links ask for their expected event and the one after it.
+  always_comb begin
+    for (int l = 0; l < NumLinks; l++) begin
+      link_pos[l] = '0;
+      link_pos[l].pos = queue_pos_t'(link_at[l]);
+      link_pos[l].need_exp = !copy_loaded[l][link_at[l]%2] && copy_needed(l, link_at[l] % 2);
+      link_pos[l].next_pos = queue_pos_t'(link_at[l] + 1);
+      link_pos[l].need_next = !copy_loaded[l][(link_at[l]+1)%2] &&
+          copy_needed(l, (link_at[l] + 1) % 2);
+    end
+  end
 
   function automatic bit bus_usable(int l);
     int ahead;

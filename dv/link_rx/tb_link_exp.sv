@@ -57,32 +57,20 @@ module tb_link_exp #(
   // The bus also serves the link at once after the bus and the accepted event
   // brought it two events, as the rotation then stands at the second one. An event
   // on the bus is not asked for in that cycle.
-  // While the event at the reported position closes without a section, the event
-  // two ahead is sent instead of it, and the next one only if that does not close
-  // the same way.
   function automatic bit closes_at_once(int unsigned index);
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
 
-  // queue index of the position that a link reports
-  function automatic int unsigned reported(int unsigned link);
-    return advanced[link] + (int'(pos[link].pos) - advanced[link] % PosCount + PosCount) % PosCount;
+  // queue index of a position that a link reports
+  function automatic int unsigned reported(int unsigned link, tev_pkg::queue_pos_t position);
+    return advanced[link] + (int'(position) - advanced[link] % PosCount + PosCount) % PosCount;
   endfunction
 
-  // Events that the link asks for, the same rules as the controller's, from the
-  // position the link reports.
+  // Events that the link asks for: its window and its second entry.
   function automatic void add_wants(int unsigned link, ref int unsigned wants[$]);
-    int unsigned at;
-    bit          skip_now;
-    bit          skip_next;
-    int unsigned asked     [$];
-    at        = reported(link);
-    skip_now  = closes_at_once(at);
-    skip_next = closes_at_once(at + 1);
-    if (pos[link].need_exp && at < ev_queued && !skip_now) asked.push_back(at);
-    if (pos[link].need_next && at + 1 < ev_queued && !(skip_now && skip_next))
-      asked.push_back(at + 1);
-    if (skip_now && at + 2 < ev_queued) asked.push_back(at + 2);
+    int unsigned asked[$];
+    if (pos[link].need_exp) asked.push_back(reported(link, pos[link].pos));
+    if (pos[link].need_next) asked.push_back(reported(link, pos[link].next_pos));
     foreach (asked[index]) begin
       if (!(bus_valid && bus_event == asked[index]) && !(asked[index] inside {wants}))
         wants.push_back(asked[index]);
@@ -129,12 +117,12 @@ module tb_link_exp #(
           advanced[link] <= at;
         end
         if (at < lowest) lowest = at;
-        if ((pos[link].need_exp || pos[link].need_next) && !(reported(
-                link
-            ) >= advanced[link] && reported(
-                link
-            ) < ev_queued))
-          error($sformatf("link %0d: asks for position %0d outside the queue", link, pos[link].pos
+        if (pos[link].need_exp && reported(link, pos[link].pos) >= ev_queued)
+          error($sformatf(
+                "link %0d: asks for window position %0d outside the queue", link, pos[link].pos));
+        if (pos[link].need_next && reported(link, pos[link].next_pos) >= ev_queued)
+          error($sformatf(
+                "link %0d: asks for second position %0d outside the queue", link, pos[link].next_pos
                 ));
       end
       ev_advanced <= lowest;
