@@ -633,6 +633,7 @@ link_mask_t masked_mask[MaskedMost];  // LINK_EN at each L0
 link_mask_t masked_stray;
 int masked_start[NumLinks];  // cycles from the last L1A to the first HEADER
 int masked_length[NumLinks][MaskedMost];
+int masked_l2a_gap = 20;  // cycles from the last link word to the first L2A
 
 task automatic masked_setup();
   boot();
@@ -687,7 +688,7 @@ task automatic masked_round(string name);
       last = last_l1a + masked_start[link] + words.size();
   end
   for (int index = 0; index < masked_events; index++)
-    trig_at(last + 20 + index - offset, TRIG_L2A, fields[index]);
+    trig_at(last + masked_l2a_gap + index - offset, TRIG_L2A, fields[index]);
 
   // the mask changes five cycles before the L0 that takes it
   for (int index = 1; index < masked_events; index++) begin

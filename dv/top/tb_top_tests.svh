@@ -1839,6 +1839,6 @@ function automatic bit known_test(string name);
                       "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
                       "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
       cov_test(name) || probe_test(name) || limit_test(name) || count_test(name) ||
-      close_test(name) || copy_test(name) || halt_test(name) ||
+      close_test(name) || copy_test(name) || short_test(name) || halt_test(name) ||
       check_test(name) || rotation_test(name) || log_cycle_test(name) || cut_test(name);
 endfunction
