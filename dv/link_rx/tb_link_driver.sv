@@ -13,6 +13,7 @@ module tb_link_driver (
 
   int unsigned item_index;
   bit          at_edge;  // already at a falling edge, drive without waiting
+  int unsigned queue_waits;  // ItemWaitQueued items that had to wait
 
   assign done = item_index == items.size();
 
@@ -31,8 +32,12 @@ module tb_link_driver (
   // Events that close without a section are closed by the model as soon as they
   // reach the head of its queue, also while no word is sent.
   task automatic next_cycle();
-    if (at_edge) at_edge = 1'b0;
-    else @(negedge clk);
+    if (at_edge) begin
+      at_edge = 1'b0;
+    end else begin
+      @(negedge clk);
+      m_cycle++;
+    end
     model_settle();
   endtask
 
@@ -50,6 +55,7 @@ module tb_link_driver (
     reset_req  = 1'b0;
     item_index = 0;
     at_edge    = 1'b0;
+    queue_waits = 0;
     ev_release = MaxEvents;
     @(posedge rst_n);
     ev_release = cfg_initial_release;
@@ -179,6 +185,7 @@ module tb_link_driver (
             reset_req = 1'b0;
           end
           ItemWaitQueued: begin
+            if (ev_queued <= item.arg) queue_waits++;
             while (ev_queued <= item.arg) idle_cycles(1);
           end
           ItemWaitResetDone: begin
@@ -192,6 +199,9 @@ module tb_link_driver (
           end
           ItemRelease: begin
             ev_release = item.arg;
+          end
+          ItemFetchFrom: begin
+            m_fetch_from = item.arg;
           end
           default: ;
         endcase

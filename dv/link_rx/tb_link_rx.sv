@@ -105,6 +105,8 @@ module tb_link_rx;
 
   // The copies of the expected and next events are those of the event table.
   int unsigned copy_waits;  // cycles in which a header check waits for a copy
+  bit          check_open_copy;  // every cycle of an open section
+  int unsigned open_copy_cycles;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -117,6 +119,26 @@ module tb_link_rx;
             ))) begin
           error($sformatf("copy %0d differs from event %0d", copy, index));
         end
+      end
+      // While the section of the expected event is open (check made, not closed), the
+      // copy that the pattern lane plays from stays that of the expected event.
+      if (check_open_copy && !fsm[3] && fsm[2:0] inside {3'd3, 3'd4} && cur.valid &&
+          !cur.timed_out) begin
+        open_copy_cycles++;
+        if (!cur.ready || !cur.loaded[cur.copy] || ev_advanced >= ev_queued ||
+            cur.evt[cur.copy] != ev_evt[ev_advanced] ||
+            cur.bc[cur.copy] != aligned_bc(
+                ev_bc[ev_advanced]
+            ))
+          error($sformatf(
+                "open section of event %0d: ready %0d, loaded %0d, copy %0d holds event counter %06h bunch %03h",
+                ev_advanced,
+                cur.ready,
+                cur.loaded[cur.copy],
+                cur.copy,
+                cur.evt[cur.copy],
+                cur.bc[cur.copy]
+                ));
       end
       if (u_dut.u_parse.checking && u_dut.u_parse.header_ok && cur.valid && !u_dut.u_parse.skip &&
           (!u_dut.u_parse.exp_known ||
@@ -164,13 +186,19 @@ module tb_link_rx;
   int unsigned ahead_skips;  // headers ahead by one whose event then closed at once
   int unsigned skips_held;  // of them, with words held
   int unsigned late_closes[3];  // held-back closes with data: HEADER, END pair, after it
-  bit check_stray_timing;  // every stray word counted two cycles after it is sent
-  int unsigned stray_sent[2];  // modelled stray count at the last two clock edges
+  int unsigned fetch_decided_seen;
+  bit missing_due;  // the model decided a header ahead by one in the cycle before
+  bit check_stray_timing;  // stray counts as the model adds them, one a cycle
+  int unsigned stray_modelled;  // model stray count at the last clock edge
+  int unsigned stray_held;  // counts of a header that waits for a fetched copy
+  int unsigned stray_owed;  // counts added and not yet pulsed
+  int unsigned stray_pulsed[2];  // modelled pulses at the last two clock edges
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle = 0;
       copy_waits = 0;
+      open_copy_cycles = 0;
       adv_count = 0;
       outstanding = 0;
       max_outstanding = 0;
@@ -178,7 +206,12 @@ module tb_link_rx;
       wait_cycles = 0;
       ahead_skips = 0;
       skips_held = 0;
-      stray_sent = '{0, 0};
+      fetch_decided_seen = 0;
+      missing_due = 1'b0;
+      stray_modelled = 0;
+      stray_held = 0;
+      stray_owed = 0;
+      stray_pulsed = '{0, 0};
       for (int index = 0; index < 3; index++) late_closes[index] = 0;
       for (int index = 0; index < 8; index++) dut_events[index] = 0;
     end else begin
@@ -198,20 +231,46 @@ module tb_link_rx;
         ahead_skips++;
         if (u_dut.u_parse.check && u_dut.u_parse.sec_len != '0) skips_held++;
       end
+      if (expect_no_loss && (events[LINK_EV_STRAY] || events[LINK_EV_MISSING]))
+        error($sformatf(
+              "section lost: stray %0d, MISSING %0d, expected event %0d",
+              events[LINK_EV_STRAY],
+              events[LINK_EV_MISSING],
+              ev_advanced
+              ));
+      // The expected event closes MISSING in the cycle of the check that has the copy.
+      if (missing_due && !(adv && u_dut.u_parse.missing_close))
+        error("no MISSING close in the cycle in which the fetched copy decides a header");
+      missing_due = fetch_decided != fetch_decided_seen;
+      fetch_decided_seen = fetch_decided;
       if (u_dut.u_parse.close_later && u_dut.u_parse.finish_next != '0) begin
         if (u_dut.u_parse.word_header) late_closes[0]++;
         else if (u_dut.u_parse.word_end) late_closes[1]++;
         else late_closes[2]++;
       end
-      // A word sent before the edge of cycle n is counted at the edge of n + 2.
-      if (check_stray_timing && dut_events[LINK_EV_STRAY] != stray_sent[1])
-        error($sformatf(
-              "stray count %0d, %0d words sent two cycles before",
-              dut_events[LINK_EV_STRAY],
-              stray_sent[1]
-              ));
-      stray_sent[1] = stray_sent[0];
-      stray_sent[0] = model_events[LINK_EV_STRAY];
+      // A stray word sent before the edge of cycle n is added in cycle n and pulsed at
+      // the edge of n + 2, one pulse a cycle. The header that waits for a fetched copy
+      // and the words that arrive meanwhile are added in the cycle in which the check
+      // is decided or given up, the cycle in which the model learns the outcome.
+      begin
+        int unsigned added;
+        added = model_events[LINK_EV_STRAY] - stray_modelled;
+        stray_modelled = model_events[LINK_EV_STRAY];
+        if (m_fetch) begin
+          stray_held += added;
+        end else begin
+          stray_owed += added + stray_held;
+          stray_held = 0;
+        end
+        if (check_stray_timing && dut_events[LINK_EV_STRAY] != stray_pulsed[1])
+          error($sformatf(
+                "stray count %0d, expected %0d", dut_events[LINK_EV_STRAY], stray_pulsed[1]));
+        stray_pulsed[1] = stray_pulsed[0];
+        if (stray_owed != 0) begin
+          stray_pulsed[0]++;
+          stray_owed--;
+        end
+      end
     end
   end
 
@@ -331,6 +390,15 @@ module tb_link_rx;
     end
   endfunction
 
+  // Whether a header ahead by one into an event closed at once is given up, from the
+  // cycle after its bunch word in which the first check finds it not of the expected
+  // event, and the cycle after its bunch word in which the word that ends the wait
+  // arrives (0 for none). The copy is there for the check fetch_cycles() after the
+  // first one.
+  function automatic bit header_given_up(int unsigned first_check, int unsigned ending);
+    return ending != 0 && ending < first_check + fetch_cycles();
+  endfunction
+
   // TESTS
   int unsigned watchdog_limit;  // from the start of the traffic
   bit          check_back_to_back;  // dead link: overdue events close in consecutive cycles
@@ -339,6 +407,10 @@ module tb_link_rx;
   int unsigned min_late_closes;  // of each kind
   int unsigned back_to_back_first;
   int unsigned back_to_back_count;
+  int unsigned min_fetch_decided;  // headers ahead by one into an event closed at once
+  int unsigned min_fetch_given_up;
+  int unsigned min_open_copy_cycles;
+  bit          expect_no_loss;  // every section opens: no MISSING close, no stray word
 
   task automatic build_basic();
     push_random_sections(24, 0, 300);
@@ -819,10 +891,16 @@ module tb_link_rx;
     push_section(18, 4);
   endtask
 
-  // Ahead by one into an event outside the link mask: the expected event closes
-  // MISSING, the masked event closes with no section and its header counts as stray.
-  // A gap after the header keeps a following data or END word out of the cycle in
-  // which the masked event closes.
+  // Headers ahead by one into an event outside the link mask. The link fetches the copy
+  // of that event for the check, which is decided three cycles after the bunch word on
+  // this idle bus. Where no HEADER comes before then, the expected event closes
+  // MISSING, the masked event closes with no section and the header is stray, with a
+  // gap after the header or with two payload words, an END word or an unexpected
+  // control word in the two cycles after it. The HEADER of the event after the masked
+  // one right after the bunch word gives the header up: it is stray, the expected
+  // event stays expected, and the next header is compared with it and is stray too.
+  // The expected event then closes by its deadline, or by its own section in the tight
+  // variant, and the next section is sent again.
   task automatic build_ahead_masked(bit tight);
     bit pattern[] = '{1, 1, 0, 1, 1, 0, 1, 1, 0, 0, 1, 1, 0, 1};
     logic [23:0] evt;
@@ -851,6 +929,9 @@ module tb_link_rx;
     push_data({4'h0, aligned_bc(ev_bc[6])});
     push_payload(3, 0);
     push_end();
+    if (tight) push_section(4, 3);
+    else push_item(ItemTimeout, 4);
+    push_section(6, 3);
     // the event after it is outside the mask too and closes at once
     push_item(ItemWaitQueued, 9);
     push_header(8);
@@ -866,6 +947,8 @@ module tb_link_rx;
     else push_item(ItemQuiet, 2);
     push_end();
     push_section(13, 2);
+    min_fetch_decided  = 3;
+    min_fetch_given_up = 1;
   endtask
 
   // Events that close without a section (outside the mask, or overdue) at once in
@@ -1387,43 +1470,59 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
-  // Ahead by one into an event outside the mask: the expected event closes MISSING,
-  // the header's event closes without a section, and the header is stray with every
-  // word after it up to the next HEADER. Deadlines come in queue order, so the event
-  // after an expected one that is not past its deadline is not past it either. The header
-  // follows an END pair at once, behind up to five masked events. These close one a
-  // cycle behind the section before, and the copies are there by then on this bus
-  // model, so the check waits only for those closes and holds words behind four or
-  // five of them. Five masked events fill the eight slots up to the header's event,
-  // so that case waits for the header's event to be queued, not the following one.
-  // Then come payload and an END pair, the next HEADER, an END pair alone, or payload
-  // after a gap. The bus model sends a copy in the cycle after it is asked for, so
-  // with no masked event in front the copy of the header's event is there for its
-  // check.
+  // Ahead by one into an event outside the mask. The header follows an END pair at
+  // once, behind up to five masked events, which close one a cycle behind the section
+  // before, so the first check that finds the header not of the expected event comes
+  // max(front - 2, 0) cycles after its bunch word. The copy of the header's event is
+  // fetched from then on and is there three cycles later on this idle bus. Five masked
+  // events fill the eight slots up to the header's event, so that case waits for the
+  // header's event to be queued, not the following one. Then come payload and an END
+  // pair, the next HEADER (after two payload words and a gap behind masked events), an
+  // END pair alone, or payload after a gap. Where the copy comes first, the expected
+  // event closes MISSING, the header's event closes without a section, and the header
+  // is stray with every word after it up to the next HEADER. Deadlines come in queue
+  // order, so the event after an expected one that is not past its deadline is not
+  // past it either. The next HEADER right after the bunch word gives the header up
+  // instead: the expected event stays expected, the next header is stray as well, and
+  // both sections are sent again.
   task automatic build_ahead_skip();
     int unsigned fronts[] = '{0, 1, 3, 4, 5};
     cfg_cap = 64;
-    min_ahead_skips = fronts.size() * 4;
-    min_skips_held = 4;
     foreach (fronts[front_index]) begin
       for (int unsigned variant = 0; variant < 4; variant++) begin
         int unsigned front;
         int unsigned base;
+        int unsigned expected;
         int unsigned ahead;
         int unsigned following;
+        int unsigned first_check;  // cycles after the bunch word
+        int unsigned ending;  // cycle after the bunch word of the word that ends the wait
+        int unsigned first_payload;
+        bit          given_up;
         front = fronts[front_index];
+        first_check = (front > 2) ? front - 2 : 0;
+        ending = (variant == 1 && front == 0) ? 1 : 0;
+        first_payload = (variant == 0 || (variant == 1 && front > 0)) ? 1 : 0;
+        given_up = header_given_up(first_check, ending);
         base =
             define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
         // masked events, then the expected one
         for (int unsigned index = 0; index <= front; index++) begin
-          void'(define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
-                             index == front));
+          expected = define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                                  index == front);
         end
         ahead =
             define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0);
         following =
             define_event(24'h60_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        if (given_up) begin
+          min_fetch_given_up++;
+        end else begin
+          min_fetch_decided++;
+          if (first_payload != 0 && first_payload < first_check + fetch_cycles()) min_skips_held++;
+        end
         push_item(ItemWaitQueued, (front < 5) ? following : ahead);
+        push_item(ItemFetchFrom, first_check);
         push_header(base);
         push_payload(2, 0);
         push_end_word();
@@ -1438,9 +1537,6 @@ module tb_link_rx;
             push_word(1'b1, 1'b0, EndWord, 1'b1);
           end
           1: begin
-            // Behind masked events the copy of the header's event can come after a
-            // HEADER at once, which would give the header up (interface specification,
-            // Header check).
             if (front > 0) begin
               push_payload_tight(2);
               push_item(ItemQuiet, 12);
@@ -1458,8 +1554,164 @@ module tb_link_rx;
           end
         endcase
         push_item(ItemQuiet, 12);
-        if (variant != 1) push_section(following, 3);
+        if (given_up) push_section(expected, 2);
+        if (variant != 1 || given_up) push_section(following, 3);
       end
+    end
+    min_ahead_skips = min_fetch_decided;
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // Headers ahead by one into a masked event after the expected one, each after a quiet
+  // gap so that both copies are loaded and the copy of the masked event is the only one
+  // asked for. The check finds the header not of the expected event at its bunch word,
+  // and the fetched copy is there fetch_cycles() later: three cycles on an idle bus, ten
+  // on a bus that is busy whenever the rotation allows it. After the header come an END
+  // pair, payload and an END pair, a HEADER after some payload words and a gap, five
+  // payload words, or eight counted words (four payload words, an END word and three
+  // data words between the END words). A HEADER, the fifth payload word and the eighth
+  // counted word end the wait. Where the copy comes first, the expected event closes
+  // MISSING in the cycle of that check, the masked event closes without a section,
+  // the header is stray, and a HEADER is that of the event after the masked one, whose
+  // section opens. Otherwise the header is given up as stray, the expected event stays
+  // expected, and its section, whose HEADER is the one that ended the wait or comes
+  // after a gap, opens normally.
+  task automatic build_ahead_skip_fetch(bit busy);
+    int unsigned header_at[];
+    cfg_cap = 64;
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 100;
+    if (busy) begin
+      cfg_bus_busy_percent = 100;
+      cfg_bus_busy_run = NumSlots - 1;
+      header_at = '{1, 2, 9, 10, 11};
+    end else begin
+      header_at = '{1, 2, 3, 4};
+    end
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned kind = 0; kind < 4 + header_at.size(); kind++) begin
+        int unsigned expected;
+        int unsigned ahead;
+        int unsigned following;
+        int unsigned ending;  // cycle after the bunch word of the word that ends the wait
+        int unsigned words;
+        bit          given_up;
+        expected =
+            define_event(24'h73_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        ahead =
+            define_event(24'h73_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0);
+        following =
+            define_event(24'h73_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        case (kind)
+          0, 1: ending = 0;
+          2: ending = 5;
+          3: ending = 8;
+          default: ending = header_at[kind-4];
+        endcase
+        given_up = header_given_up(0, ending);
+        if (given_up) min_fetch_given_up++;
+        else min_fetch_decided++;
+        push_item(ItemWaitQueued, following);
+        push_item(ItemQuiet, 24);
+        push_header(ahead);
+        case (kind)
+          0: push_end();
+          1: begin
+            push_payload(2, 0);
+            push_end();
+          end
+          2: begin
+            push_payload(5, 0);
+            push_end();
+          end
+          3: begin
+            push_payload(4, 0);
+            push_end_word();
+            push_payload(3, 0);
+            push_end_word();
+          end
+          default: begin
+            // payload words, then no word up to the HEADER
+            words = (ending > 3) ? 2 : ending - 1;
+            push_payload(words, 0);
+            if (ending - 1 > words) push_item(ItemQuiet, ending - 1 - words);
+          end
+        endcase
+        // A HEADER after the other tails comes after the check is decided.
+        if (kind < 4) push_item(ItemQuiet, 16);
+        if (given_up) begin
+          push_section_tight(expected, 3, 1'b1);
+          push_item(ItemQuiet, 4);
+        end
+        push_section_tight(following, 3, 1'b1);
+        push_item(ItemQuiet, 8);
+      end
+    end
+    min_ahead_skips = min_fetch_decided;
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // Sections as short as five words (HEADER, two header words, END pair), or with one
+  // payload word, each right behind the END pair of the one before, with runs of one to
+  // five events outside the mask in between, for which the front end sends nothing. The
+  // bus serves other links whenever the controller's rotation allows it, so every copy
+  // the link asks for waits its full bound, and the descriptor store takes every close
+  // at once, so that the queue refills as early as it can. Every section must open
+  // with its data: no MISSING close and no stray word.
+  task automatic build_behind_masked_short();
+    int unsigned index;
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 100;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    expect_no_loss = 1'b1;
+    index = define_event(24'h74_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+    push_item(ItemWaitQueued, index);
+    push_section_tight(index, 1, 1'b1);
+    for (int unsigned round = 0; round < 400; round++) begin
+      int unsigned run;
+      run = (round % 3 == 0) ? 5 : rng_range(StreamTest, 1, 5);
+      for (int unsigned masked = 0; masked < run; masked++) begin
+        void'(
+            define_event(24'h74_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0));
+      end
+      index = define_event(24'h74_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      push_item(ItemWaitQueued, index);
+      push_section_tight(index, rng(StreamTest) % 2, 1'b1);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // Sections of 0 to 130 payload words, each followed by a run of up to five events
+  // outside the mask, while the bus serves other links in about half the cycles. In
+  // every fifth round the header of the first of two events is lost, so the section
+  // opens with a header ahead by one. In every cycle of an open section the copy that
+  // the pattern lane plays from is that of the expected event.
+  task automatic build_copy_kept_open();
+    int unsigned lengths[] = '{0, 1, 2, 3, 4, 5, 7, 8, 13, 31, 64, 130};
+    cfg_cap = 200;
+    cfg_bus_busy_percent = 50;
+    cfg_bus_busy_run = NumSlots - 1;
+    check_open_copy = 1'b1;
+    for (int unsigned round = 0; round < 80; round++) begin
+      int unsigned index;
+      int unsigned length;
+      bit          lost;
+      lost = round % 5 == 3;
+      if (lost)
+        void'(define_event(
+            24'h75_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1
+        ));
+      index = define_event(24'h75_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      for (int unsigned masked = rng_range(StreamTest, 0, 5); masked > 0; masked--) begin
+        void'(
+            define_event(24'h75_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b0));
+      end
+      length = lengths[rng_range(StreamTest, 0, lengths.size()-1)];
+      min_open_copy_cycles += length + 1;
+      push_item(ItemWaitQueued, ev_total - 1);
+      if (lost) push_item(ItemQuiet, 12);
+      push_section(index, length);
     end
     push_item(ItemQuiet, 10);
   endtask
@@ -1505,12 +1757,19 @@ module tb_link_rx;
     end
   endtask
 
-  // A header ahead by one into an event outside the mask, with its words back to back:
-  // the header is stray at its check and every word reaches the stray count two cycles
-  // after it is sent, the header counted with its bunch word. The count is compared in
-  // every cycle.
+  // A header ahead by one into an event outside the mask, with its words back to back,
+  // and the stray count compared in every cycle. The check finds the header not of the
+  // expected event at its bunch word and is decided three cycles later with the fetched
+  // copy, so the header and the words of the two cycles in between reach the stray count
+  // together, paid out one a cycle from then on, and every later word two cycles after
+  // it is sent. The header's section has 60, 0, 7 or 1 payload words and an END pair.
+  // Then the wait ends on a HEADER after 0, 1 or 2 payload words. Before the copy the
+  // header is given up: it reaches the count with its words in the cycle of the HEADER,
+  // which is that of the expected event, whose section then opens. With the copy the
+  // expected event closes MISSING and the HEADER is that of the event after the
+  // masked one.
   task automatic build_ahead_stray_count();
-    int unsigned lengths[] = '{60, 0, 7, 1};
+    int unsigned lengths[] = '{60, 0, 7, 1, 0, 1, 2};
     check_stray_timing = 1'b1;
     cfg_gap_percent = 0;
     void'(define_event(24'h70_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
@@ -1522,13 +1781,25 @@ module tb_link_rx;
     end
     push_section(0, 5);
     foreach (lengths[round]) begin
-      int unsigned lost;
-      lost = round * 3 + 1;
-      push_item(ItemWaitQueued, lost + 2);
+      int unsigned expected;
+      bit          cut;  // the section is ended by the next HEADER
+      bit          given_up;
+      expected = round * 3 + 1;
+      cut = round >= 4;
+      given_up = cut && header_given_up(0, lengths[round] + 1);
+      if (given_up) min_fetch_given_up++;
+      else min_fetch_decided++;
+      push_item(ItemWaitQueued, expected + 2);
       push_item(ItemQuiet, 4);
-      push_section_tight(lost + 1, lengths[round], 1'b1);
+      push_section_tight(expected + 1, lengths[round], !cut);
+      if (given_up) begin
+        push_section_tight(expected, 3, 1'b1);
+      end else if (cut) begin
+        push_section_tight(expected + 2, 3, 1'b1);
+        continue;
+      end
       push_item(ItemQuiet, 4);
-      push_section(lost + 2, 4);
+      push_section(expected + 2, 4);
     end
   endtask
 
@@ -1610,6 +1881,11 @@ module tb_link_rx;
     min_ahead_skips        = 0;
     min_skips_held         = 0;
     min_late_closes        = 0;
+    min_fetch_decided      = 0;
+    min_fetch_given_up     = 0;
+    min_open_copy_cycles   = 0;
+    expect_no_loss         = 1'b0;
+    check_open_copy        = 1'b0;
     check_stray_timing     = 1'b0;
     model_reset_state();
     items.delete();
@@ -1653,6 +1929,10 @@ module tb_link_rx;
       "advance_twice_busy": build_advance_twice(1'b1);
       "copy_late": build_copy_late();
       "behind_masked": build_behind_masked();
+      "behind_masked_short": build_behind_masked_short();
+      "copy_kept_open": build_copy_kept_open();
+      "ahead_skip_fetch": build_ahead_skip_fetch(1'b0);
+      "ahead_skip_fetch_busy": build_ahead_skip_fetch(1'b1);
       "close_burst": build_close_burst();
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
@@ -1734,6 +2014,33 @@ module tb_link_rx;
             ahead_skips,
             skips_held
             ));
+    // The link decides a header ahead by one into an event closed at once exactly when
+    // the model does.
+    if (ahead_skips != fetch_decided)
+      error($sformatf(
+            "%0d headers ahead by one into an event that closes at once, the model decided %0d",
+            ahead_skips,
+            fetch_decided
+            ));
+    if (fetch_decided < min_fetch_decided || fetch_given_up < min_fetch_given_up)
+      error($sformatf(
+            "%0d such headers decided, %0d given up, expected at least %0d and %0d",
+            fetch_decided,
+            fetch_given_up,
+            min_fetch_decided,
+            min_fetch_given_up
+            ));
+    if (open_copy_cycles < min_open_copy_cycles)
+      error($sformatf("copy checked in %0d cycles of open sections", open_copy_cycles));
+    if (expect_no_loss && (model_events[LINK_EV_MISSING] != 0 || model_events[LINK_EV_STRAY] != 0 ||
+                           dut_events[LINK_EV_MISSING] != 0 || dut_events[LINK_EV_STRAY] != 0))
+      error($sformatf(
+            "sections lost: %0d MISSING closes and %0d stray words, model %0d and %0d",
+            dut_events[LINK_EV_MISSING],
+            dut_events[LINK_EV_STRAY],
+            model_events[LINK_EV_MISSING],
+            model_events[LINK_EV_STRAY]
+            ));
     foreach (late_closes[index]) begin
       if (late_closes[index] < min_late_closes)
         error(
@@ -1742,9 +2049,10 @@ module tb_link_rx;
             ));
     end
     $display(
-        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy, %0d headers ahead by one into an event that closes at once, %0d of them with words held, held-back closes with data %0d/%0d/%0d (HEADER/END pair/after it)",
+        "%s: %0d events, %0d cycles, at most %0d closes waiting, line FIFO level at most %0d, %0d cycles of waiting header checks, %0d of them for a copy, %0d headers ahead by one into an event that closes at once, %0d of them with words held, %0d such headers given up, held-back closes with data %0d/%0d/%0d (HEADER/END pair/after it), %0d cycles of open sections with the copy checked, %0d sections that waited for their event to be queued",
         test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles, copy_waits,
-        ahead_skips, skips_held, late_closes[0], late_closes[1], late_closes[2]);
+        ahead_skips, skips_held, fetch_given_up, late_closes[0], late_closes[1], late_closes[2],
+        open_copy_cycles, u_driver.queue_waits);
     finish_test();
   end
 

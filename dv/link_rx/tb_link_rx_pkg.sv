@@ -1,6 +1,8 @@
 // Shared state, random numbers and the reference model of the link receiver testbench.
 package tb_link_rx_pkg;
 
+  import tev_tb_report_pkg::error;
+
   localparam int unsigned MaxEvents = 4096;
   localparam int unsigned NumPages = 512;
   localparam int unsigned PageLines = 32;
@@ -131,6 +133,7 @@ package tb_link_rx_pkg;
   } model_state_e;
 
   int unsigned ev_advanced_model;  // the model's own queue position
+  int unsigned m_cycle;  // driver cycles, one a falling clock edge
   model_state_e m_state;
   bit m_storing;
   logic [7:0] m_evt_high;
@@ -139,11 +142,43 @@ package tb_link_rx_pkg;
   logic [7:0] m_flags;
   logic [15:0] m_words[$];
 
+  // HEADER AHEAD BY ONE INTO AN EVENT CLOSED WITHOUT A SECTION
+  // The link fetches the copy of the header's event for the check, which is decided
+  // fetch_cycles() after the first check that finds the header not of the expected
+  // event. A word that ends the wait before then (a HEADER, a fifth payload word to be
+  // stored, an eighth counted word) gives the header up: it is stray, and the expected
+  // event stays expected. Otherwise the expected event closes with MISSING. Every word
+  // after the header is stray either way, so the model treats them as such at once and
+  // makes the close when the outcome is known.
+  bit m_fetch;  // such a header waits for its copy
+  int unsigned m_fetch_from;  // bunch word to first mismatch check, for the next one
+  int unsigned m_fetch_due;  // first driver cycle whose word is checked with the copy
+  int unsigned m_fetch_counted;  // words toward the eight
+  int unsigned m_fetch_stored;  // payload words toward the five
+  int unsigned m_fetch_ends;
+  int unsigned fetch_decided;  // outcomes
+  int unsigned fetch_given_up;
+
+  // Cycles from that first check to the check that has the copy, when the copy bus
+  // model gives a fixed delay: one cycle each to ask, to send and to load on an idle
+  // bus, and the whole run of other links' cycles on a bus that is busy whenever the
+  // rotation allows it. Zero where the delay is not fixed.
+  function automatic int unsigned fetch_cycles();
+    if (cfg_bus_busy_percent == 0) return 3;
+    if (cfg_bus_busy_percent == 100) return 3 + cfg_bus_busy_run;
+    return 0;
+  endfunction
+
   function automatic void model_reset_state();
     m_state   = MOut;
     m_storing = 1'b0;
     m_flags   = '0;
     m_words.delete();
+    m_cycle = 0;
+    m_fetch = 1'b0;
+    m_fetch_from = 0;
+    fetch_decided = 0;
+    fetch_given_up = 0;
     ev_advanced_model = 0;
     expected_close.delete();
     expected_payload.delete();
@@ -194,9 +229,37 @@ package tb_link_rx_pkg;
     return m_state == MBody || m_state == MEnd2;
   endfunction
 
+  function automatic void model_fetch_end(bit given_up);
+    m_fetch = 1'b0;
+    if (given_up) begin
+      fetch_given_up++;
+    end else begin
+      fetch_decided++;
+      model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
+    end
+  endfunction
+
+  // A word that arrives while the header waits for the fetched copy
+  function automatic void model_fetch_word(bit ctrl, bit is_header, bit is_end);
+    bit ends;
+    ends = is_header;
+    if (!is_header && m_fetch_ends < 2) begin
+      m_fetch_counted++;
+      if (m_fetch_counted == 8) ends = 1'b1;
+      if (is_end) begin
+        m_fetch_ends++;
+      end else if (!ctrl && m_fetch_ends == 0 && m_fetch_stored < cfg_cap) begin
+        if (m_fetch_stored == tev_pkg::WordsPerLine) ends = 1'b1;
+        else m_fetch_stored++;
+      end
+    end
+    if (ends) model_fetch_end(1'b1);
+  endfunction
+
   // Applies what needs no input: events outside the mask, deadlines and rejects.
   function automatic void model_settle();
     int unsigned index;
+    if (m_fetch && m_cycle >= m_fetch_due) model_fetch_end(1'b0);
     while (ev_advanced_model < ev_queued) begin
       index = ev_advanced_model;
       if (!ev_enabled[index]) begin
@@ -247,12 +310,20 @@ package tb_link_rx_pkg;
     end else if (valid && have_next && evt == ev_evt[index+1] && bc_word == {4'h0, aligned_bc(
             ev_bc[index+1]
         )}) begin
-      model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
       // The following event may itself close at once: then the header is stray.
       if (!ev_enabled[index+1] || ev_timed_out[index+1]) begin
+        if (fetch_cycles() == 0)
+          error("header ahead by one into an event closed at once, on a bus without fixed delay");
         model_events[tev_pkg::LINK_EV_STRAY]++;
-        m_state = MOut;
+        m_state         = MOut;
+        m_fetch         = 1'b1;
+        m_fetch_due     = m_cycle + m_fetch_from + fetch_cycles();
+        m_fetch_counted = 0;
+        m_fetch_stored  = 0;
+        m_fetch_ends    = 0;
+        m_fetch_from    = 0;
       end else begin
+        model_close(8'h1 << tev_pkg::FLAG_MISSING, 1'b0);
         model_start_section(1'b0);
       end
     end else begin
@@ -280,6 +351,7 @@ package tb_link_rx_pkg;
     is_header = ctrl && kind == tev_pkg::CTRL_HEADER;
     is_end = ctrl && kind == tev_pkg::CTRL_END;
     is_other = ctrl && !is_header && !is_end;
+    if (m_fetch) model_fetch_word(ctrl, is_header, is_end);
     case (m_state)
       MOut: begin
         if (is_header) begin
@@ -349,6 +421,7 @@ package tb_link_rx_pkg;
   // Link reset: an open section closes with flag RESET, a header in progress is lost.
   function automatic void model_link_reset();
     model_settle();
+    if (m_fetch) model_fetch_end(1'b1);
     if (model_in_section()) begin
       model_close(m_flags | (8'h1 << tev_pkg::FLAG_RESET), 1'b1);
     end
@@ -369,7 +442,10 @@ package tb_link_rx_pkg;
     ItemResetWords,     // link reset with words: one before the request, arg - 1 after it
                         // (no_gap: the first word in the cycle after the last item)
     ItemWordDeadline,   // data word, parsed in the cycle the deadline of event arg is seen
-    ItemResetHeader     // link reset with the word of the item in every reset cycle
+    ItemResetHeader,    // link reset with the word of the item in every reset cycle
+    ItemFetchFrom       // the next header ahead by one into an event closed at once is
+                        // first found not of the expected event arg cycles after its
+                        // bunch word
   } item_kind_e;
 
   typedef struct {
