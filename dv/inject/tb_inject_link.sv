@@ -204,6 +204,12 @@ module tb_inject_link;
     return value;
   endfunction
 
+  // SELF-TEST OVER AN OPEN SECTION
+  bit          open_section_test;
+  int unsigned self_test_cycle;  // first cycle in which the lane sees SELF_TEST
+  int unsigned played_header_cycle;  // first HEADER at the link after it
+  bit          word_at_cut;  // a word reached the link in the cycle of SELF_TEST
+
   // CLOCKED MODEL
   always @(posedge clk) begin
     if (!rst_n) line_taken = 1'b0;
@@ -211,6 +217,14 @@ module tb_inject_link;
       cycle++;
 
       foreach (counts_seen[index]) if (events[index]) counts_seen[index]++;
+
+      if (open_section_test && ctl.self_test && self_test_cycle == 0) begin
+        self_test_cycle = cycle;
+        word_at_cut = rx_in.valid;
+      end
+      if (open_section_test && self_test_cycle != 0 && played_header_cycle == 0 && rx_in.valid &&
+          rx_in.ctrl && rx_in.data[15:12] == CTRL_HEADER)
+        played_header_cycle = cycle;
 
       // gap from a second END word to the next HEADER, when the next event waits
       if (rx_in.valid && rx_in.ctrl && rx_in.data == 16'h2000 && lane_fsm == 4'd7) begin
@@ -287,10 +301,85 @@ module tb_inject_link;
     ev_release = ev_total;
   endtask
 
+  // A front-end section of the expected event streams on the link input, and SELF_TEST
+  // is set after some of its payload words. The lane must start the expected event at
+  // once: no word reaches the link in the cycle in which the lane sees SELF_TEST, and
+  // the lane's HEADER comes in the next one. That HEADER closes the open section with
+  // flag NO_END and the payload words received before the cut. No other event is
+  // expected, so the played header is stray with every word after it: its payload
+  // words and, unless the section drops it, its END pair.
+  task automatic run_open_section();
+    int unsigned befores[] = '{3, 1, 2, 6, 17, 40};
+    open_section_test = 1'b1;
+    foreach (befores[round]) begin
+      event_t      fresh;
+      close_t      expected;
+      int unsigned words;
+      fresh.evt = next_evt;
+      fresh.bc = bc_cnt_t'(pick(0, int'(orbit_len) - 1));
+      fresh.rejected = 1'b0;
+      fresh.control = '0;
+      fresh.control.length = InjLengthWidth'(pick(0, 12));
+      fresh.control.drop_end = round % 3 == 2;
+      fresh.since = cycle;
+      next_evt++;
+      expected.len = sec_len_t'(befores[round]);
+      expected.flags = '0;
+      expected.flags[FLAG_NO_END] = 1'b1;
+      closes_expected.push_back(expected);
+      counts_expected[LINK_EV_SECTION]++;
+      counts_expected[LINK_EV_NO_END]++;
+      counts_expected[LINK_EV_STRAY] +=
+          1 + int'(fresh.control.length) + (fresh.control.drop_end ? 0 : 2);
+      queue.push_back(fresh);
+      void'(define_event(fresh.evt, fresh.bc, 1'b1));
+      ev_release = ev_total;
+      repeat (20) @(posedge clk);
+
+      // front-end section, cut after befores[round] payload words
+      self_test_cycle = 0;
+      played_header_cycle = 0;
+      words = 3 + befores[round] + 4;
+      for (int unsigned word = 0; word < words; word++) begin
+        logic [11:0] bunch;
+        bunch = 12'((32'(fresh.bc) + 32'(bc_offset)) % 32'(orbit_len));
+        @(negedge clk);
+        ext_in = '0;
+        ext_in.valid = 1'b1;
+        case (word)
+          0: begin
+            ext_in.ctrl = 1'b1;
+            ext_in.data = {CTRL_HEADER, 4'h0, fresh.evt[23:16]};
+          end
+          1: ext_in.data = fresh.evt[15:0];
+          2: ext_in.data = {4'h0, bunch};
+          default: ext_in.data = link_word_t'($urandom);
+        endcase
+        if (word == 2 + befores[round]) queue[0].control.self_test = 1'b1;
+      end
+      @(negedge clk);
+      ext_in = '0;
+      if (self_test_cycle == 0 || played_header_cycle != self_test_cycle + 1 || word_at_cut)
+        fail($sformatf(
+             "SELF_TEST seen in cycle %0d with a word %0d, lane HEADER in cycle %0d, round %0d",
+             self_test_cycle,
+             word_at_cut,
+             played_header_cycle,
+             round
+             ));
+      while (queue.size() != 0 || lane_fsm != 4'd0) @(posedge clk);
+      repeat (20) @(posedge clk);
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     start("", "inject_link");
     cycle = 0;
+    open_section_test = 1'b0;
+    self_test_cycle = 0;
+    played_header_cycle = 0;
+    word_at_cut = 1'b0;
     closes_seen = 0;
     gaps_checked = 0;
     next_waiting = 1'b0;
@@ -328,11 +417,15 @@ module tb_inject_link;
     @(negedge clk);
     host_en = 1'b0;
 
-    repeat (300) begin
-      while (queue.size() >= 4) @(posedge clk);
-      @(posedge clk);
-      push_event();
-      repeat (pick(0, 200)) @(posedge clk);
+    if (test == "self_test_open_section") begin
+      run_open_section();
+    end else begin
+      repeat (300) begin
+        while (queue.size() >= 4) @(posedge clk);
+        @(posedge clk);
+        push_event();
+        repeat (pick(0, 200)) @(posedge clk);
+      end
     end
     while (queue.size() != 0 || closes_expected.size() != 0) @(posedge clk);
     repeat (20) @(posedge clk);
@@ -347,7 +440,7 @@ module tb_inject_link;
              ));
       end
     end
-    if (gaps_checked == 0) fail("no section followed a waiting event");
+    if (!open_section_test && gaps_checked == 0) fail("no section followed a waiting event");
     $display("%s: %0d closes, %0d gaps checked, counters %p", test_name, closes_seen, gaps_checked,
              counts_seen);
     finish_test();
