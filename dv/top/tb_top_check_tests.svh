@@ -687,27 +687,43 @@ endtask
 // LINK_ERR[0][6] is read back to back while link 0 sends two stray headers, each with
 // 60 data words and the END pair behind it. The first comes with no event in flight.
 // The second is the header of E2, ahead by one of E1, whose link mask leaves out link
-// 0, so the check closes E1 with MISSING and E2 without a section and finds the
-// header stray. Every read must give the count that the words presented up to its
-// setup phase less two make.
+// 0, so the check finds the header stray either way: as ahead by one, which closes E1
+// with MISSING and E2 without a section, or given up for the copy of E2, which link 0
+// fetches for the check while the check waits. Every read of the first header must
+// give the count that the words presented up to its setup phase less two make. The
+// waiting check holds the second header's count and those of the words after it, and
+// they are paid one a cycle behind the stray words that keep coming, so from its
+// second header word up to the end of the catch-up after its END pair a read may lag
+// that count by as many as the wait can hold, the header and eight words. A read after
+// that gives the count exactly.
 localparam int AheadStrayWords = 60;
+localparam int AheadStrayLag = 1 + 8;
 
-task automatic check_stray_reads(longint last_cycle, string name);
+task automatic check_stray_reads(longint last_cycle, string name, longint lag_from = -1,
+                                 longint lag_to = -1);
   logic [31:0] value;
   int reads;
+  int lag;
+  int most_lag;
+  bit lagging;
   reads = 0;
+  most_lag = 0;
   while (u_model.cycle < last_cycle) begin
     apb_read(RegLinkErr + 16'(4 * LINK_EV_STRAY), value);
     reads++;
-    check(value == u_model.read_link_count[0][LINK_EV_STRAY], $sformatf(
-          "%s: LINK_ERR[0][6] = %0d in model cycle %0d, model %0d",
+    lag = u_model.read_link_count[0][LINK_EV_STRAY] - int'(value);
+    lagging = u_model.read_cycle >= lag_from && u_model.read_cycle <= lag_to;
+    if (lagging && lag > most_lag) most_lag = lag;
+    check(lagging ? lag >= 0 && lag <= AheadStrayLag : lag == 0, $sformatf(
+          "%s: LINK_ERR[0][6] = %0d in model cycle %0d, model %0d%s",
           name,
           value,
           u_model.read_cycle,
-          u_model.read_link_count[0][LINK_EV_STRAY]
+          u_model.read_link_count[0][LINK_EV_STRAY],
+          lagging ? $sformatf(" less at most %0d", AheadStrayLag) : ""
           ));
   end
-  $display("AHEAD: %s, %0d reads of the stray count", name, reads);
+  $display("AHEAD: %s, %0d reads of the stray count, %0d behind at most", name, reads, most_lag);
 endtask
 
 task automatic check_stray_header(ref link_in_t words[$], input evt_cnt_t evt, input bc_cnt_t bc);
@@ -723,9 +739,11 @@ task automatic test_check_ahead_stray_count();
   l0_fields_t fields[2];
   int ids[2];
   link_in_t words[$];
+  logic [31:0] value;
   longint offset;
   longint start;
   int stray;
+  int outcome;
   boot();
   start_run();
   daq_always_ready();
@@ -772,11 +790,20 @@ task automatic test_check_ahead_stray_count();
           $sformatf("stimulus: event E%0d is not taken with its mask", index + 1));
   end
   stray = u_model.link_count[0][LINK_EV_STRAY];
-  check_stray_reads(start + 40 + AheadStrayWords + 12, "header ahead by one outside the mask");
-  probe_until(start + 40 + AheadStrayWords + 20, "header ahead by one");
+  check_stray_reads(start + 40 + AheadStrayWords + 12, "header ahead by one outside the mask",
+                    start + 42, start + 44 + AheadStrayWords + 2 + AheadStrayLag + 2);
+  probe_until(start + 44 + AheadStrayWords + 2 + AheadStrayLag + 4, "header ahead by one");
   check(u_model.link_count[0][LINK_EV_STRAY] - stray == AheadStrayWords + 3, $sformatf(
         "model check: %0d stray words of the header ahead by one, expected %0d",
         u_model.link_count[0][LINK_EV_STRAY] - stray, AheadStrayWords + 3));
+  check_stray_reads(u_model.cycle + 1, "after the catch-up");
+
+  // both outcomes leave the same count, and E1 closes MISSING in either
+  check(u_model.ahead[0].pending, "stimulus: the header ahead by one is not left open");
+  apb_read(RegLinkErr + 16'(4 * LINK_EV_STRAY), value);
+  u_model.ahead_resolve(0, longint'(value), outcome);
+  check(outcome == 0, $sformatf("stray count %0d after the header ahead by one, model %0d", value,
+                                u_model.stray_total(0)));
   check_expect_close(ids[0], 0, 0, 8'(1 << FLAG_MISSING), "header ahead by one");
   drain();
   check(u_scoreboard.compared == 2, $sformatf("%0d fragments, expected 2", u_scoreboard.compared));

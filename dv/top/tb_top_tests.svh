@@ -1703,14 +1703,25 @@ endtask
 // AHEAD-BY-ONE HEADER INTO AN EVENT OUTSIDE THE LINK MASK
 // Event B is outside the mask of link 4. Its header on link 4 is stray, before the
 // section of event A (which it follows) and after it, and so is every word after it.
+// The section of event C follows once the link has been quiet. In the first round the
+// header of B comes while A is expected. B is the event after the expected one, so
+// the link fetches its copy for the check, and the fifth payload word ends the wait
+// before that copy must be there. The header is then either ahead by one, so that A
+// closes MISSING and its late section is stray, or given up with A still expected, so
+// that the late section of A opens. The stray count of link 4, read once the link is
+// quiet, tells the model which.
 task automatic test_link_ahead_masked();
   l0_fields_t fields[3];
   link_in_t words[$];
+  logic [31:0] value;
   longint start;
   int stray;
+  int missing;
+  int outcome;
   boot();
   start_run();
   stray = 0;
+  missing = 0;
   for (int round = 0; round < 2; round++) begin
     apb_write(RegLinkEn, 12'hFFF);
     fields[0] = new_l0();
@@ -1736,19 +1747,31 @@ task automatic test_link_ahead_masked();
     if (round == 1) build_section(words, fields[0].evt, aligned(fields[0].bc, 4), 40, plain(0));
     build_section(words, fields[1].evt, aligned(fields[1].bc, 4), 6 + round, plain(0));
     stray += 1 + 6 + round + 2;
-    // In the first round the header of event 1 comes while event 0 is expected. Event 1
-    // is the event after the expected one, so event 0 closes MISSING and the late
-    // section of event 0 is stray as well ("Header check").
-    if (round == 0) begin
-      build_section(words, fields[0].evt, aligned(fields[0].bc, 4), 40, plain(0));
-      stray += 1 + 40 + 2;
-    end
-    build_section(words, fields[2].evt, aligned(fields[2].bc, 4), 40, plain(0));
+    if (round == 0) build_section(words, fields[0].evt, aligned(fields[0].bc, 4), 40, plain(0));
     link_add(4, start + 150, words);
+
+    // the open header decided once the link is quiet, then the section of C
+    while (now() < start + 150 + words.size() + 40) @(posedge clk);
+    if (round == 0) begin
+      check(u_model.ahead[4].pending, "stimulus: the header of B is not left open");
+      apb_read(RegLinkErr + 16'(32 * 4 + 4 * LINK_EV_STRAY), value);
+      u_model.ahead_resolve(4, longint'(value), outcome);
+      check(outcome inside {0, 1}, $sformatf(
+            "link 4: stray count %0d after the header of B fits neither outcome, model %0d",
+            value, u_model.stray_total(4)));
+      $display("AHEAD: link 4, header of B %s", outcome == 1 ? "given up" : "ahead by one");
+      if (outcome == 0) begin
+        stray += 1 + 40 + 2;
+        missing++;
+      end
+    end
+    words = {};
+    build_section(words, fields[2].evt, aligned(fields[2].bc, 4), 40, plain(0));
+    link_add(4, now() + 2, words);
     drain();
   end
   expect_model_link(4, LINK_EV_STRAY, stray);
-  expect_model_link(4, LINK_EV_MISSING, 1);
+  expect_model_link(4, LINK_EV_MISSING, missing);
   expect_model_link(4, LINK_EV_SECTION, 4);
   check(u_scoreboard.compared == 6, $sformatf("%0d fragments, expected 6", u_scoreboard.compared));
   check_counters();

@@ -171,8 +171,15 @@ module tev_ref_model
   // it up ("Header check"). The model takes the match, which is also the outcome in
   // every other case, and keeps what it needs to switch to the stray outcome until a
   // test reads the design's stray count and calls ahead_resolve().
+  // A header ahead by one into an event that the link closes without a section waits
+  // for a copy that the link fetches from the first check c that finds the header not
+  // of the expected event, and that serves the words presented from c + 9 on. A word
+  // that ends the wait before then leaves the same two outcomes open, with the stray
+  // one keeping the expected event expected. A later end decides the header as ahead
+  // by one.
   localparam longint AheadHeaderLast = 3;  // last HEADER cycle after the close
   localparam longint AheadEndLast = 8;  // last cycle after the close that ends the wait
+  localparam longint AheadFetchEndLast = 8;  // last cycle after the check that ends the wait
   localparam int AheadWordsLast = 8;  // counted words after the second header word
   localparam int AheadStoredLast = 5;  // payload words to be stored
   localparam longint AheadWatchLast = 10;  // watched for the cover points
@@ -191,6 +198,7 @@ module tev_ref_model
   typedef struct {
     bit watching;  // the word that ends the wait has not come yet
     bit pending;  // undecided, the stray outcome can still be taken
+    bit fetch;  // the header's event closes without a section, its copy is fetched
     longint close_cycle;
     longint header_cycle;
     longint check_cycle;
@@ -222,6 +230,8 @@ module tev_ref_model
   int ahead_given_up;  // of them, given up by the design
   int ahead_late_header;  // decided: HEADER after close + 3, wait ended by close + 8
   int ahead_late_end;  // decided: HEADER by close + 3, wait ended in close + 9 or + 10
+  int ahead_fetch_undecided;  // open ones whose event closes without a section
+  int ahead_fetch_late;  // such headers decided, the wait not ended by check + 8
 
   // COUNTERS
   int link_count[NumLinks][8];
@@ -941,7 +951,7 @@ module tev_ref_model
     end else if (following >= 0 && evt == events[following].evt && bc == aligned_bc(
             following, link
         )) begin
-      ahead_watch_start(link, following);
+      ahead_watch_start(link, following, check);
       close_section(link, expected, 8'(1 << FLAG_MISSING), check);
       lk_ahead_close[link] = cycle;
       if (events[following].mask[link]) begin
@@ -999,18 +1009,25 @@ module tev_ref_model
     ahead[link].queue.delete();
   endtask
 
-  // Called before the header check changes anything
-  task automatic ahead_watch_start(int link, int following);
+  // Called before the header check changes anything. The event of a header ahead by
+  // one is past its deadline only if the expected event is too, so a close without a
+  // section here means an event outside the mask.
+  task automatic ahead_watch_start(int link, int following, longint check);
     longint close_cycle;
+    bit fetch;
     close_cycle = lk_since[link];
-    if (!lk_since_close[link] || events[following].l1a_cycle > close_cycle) return;
-    if (lk_header_cycle[link] > close_cycle + AheadHeaderLast + 2) return;
-    if (cycle > close_cycle + AheadWatchLast) return;
+    fetch = !events[following].mask[link];
+    if (!fetch) begin
+      if (!lk_since_close[link] || events[following].l1a_cycle > close_cycle) return;
+      if (lk_header_cycle[link] > close_cycle + AheadHeaderLast + 2) return;
+      if (cycle > close_cycle + AheadWatchLast) return;
+    end
     ahead_drop(link);
     ahead[link].watching = 1;
+    ahead[link].fetch = fetch;
     ahead[link].close_cycle = close_cycle;
     ahead[link].header_cycle = lk_header_cycle[link];
-    ahead[link].check_cycle = cycle;
+    ahead[link].check_cycle = check;
     ahead[link].event_id = following;
     ahead[link].words = 0;
     ahead[link].payload = 0;
@@ -1048,6 +1065,12 @@ module tev_ref_model
     return !(events[id].level == EvDecided && !events[id].accept);
   endfunction
 
+  // Last cycle in which the word that ends the wait still matters
+  function automatic longint ahead_watch_last(int link);
+    if (ahead[link].fetch) return ahead[link].check_cycle + AheadFetchEndLast;
+    return ahead[link].close_cycle + AheadWatchLast;
+  endfunction
+
   // The word that ends the wait: a HEADER, a fifth payload word to be stored, or an
   // eighth word other than IDLE or HEADER after the second header word. The END words
   // count, and nothing after the END pair does.
@@ -1056,8 +1079,7 @@ module tev_ref_model
     bit is_end;
     bit ending;
     if (!word.valid || (word.ctrl && word.data[15:12] == CTRL_IDLE)) begin
-      if (ahead[link].watching && cycle > ahead[link].close_cycle + AheadWatchLast)
-        ahead_watch_end(link, 0);
+      if (ahead[link].watching && cycle > ahead_watch_last(link)) ahead_watch_end(link, 0);
       return;
     end
     if (ahead[link].watching) begin
@@ -1071,7 +1093,7 @@ module tev_ref_model
         ending = ahead[link].words == AheadWordsLast ||
             !word.ctrl && ahead[link].payload == AheadStoredLast && ahead[link].ends == 0;
       end
-      if (cycle > ahead[link].close_cycle + AheadWatchLast) ahead_watch_end(link, 0);
+      if (cycle > ahead_watch_last(link)) ahead_watch_end(link, 0);
       else if (ending) ahead_watch_end(link, 1);
     end
     if (!(ahead[link].watching || ahead[link].pending)) return;
@@ -1095,6 +1117,20 @@ module tev_ref_model
     close_cycle = ahead[link].close_cycle;
     header_cycle = ahead[link].header_cycle;
     ahead[link].watching = 0;
+    if (ahead[link].fetch) begin
+      if (ended) begin
+        ahead[link].pending = 1;
+        ahead_undecided++;
+        ahead_fetch_undecided++;
+        $display(
+            "MODEL-UNSURE cycle %0d: link %0d may give up its header ahead by one into an event without a section (check %0d), taken as ahead by one",
+            cycle, link, ahead[link].check_cycle);
+        return;
+      end
+      ahead_fetch_late++;
+      ahead_drop(link);
+      return;
+    end
     if (ended && header_cycle <= close_cycle + AheadHeaderLast &&
         cycle <= close_cycle + AheadEndLast) begin
       ahead[link].pending = 1;
@@ -2705,6 +2741,8 @@ module tev_ref_model
     ahead_given_up = 0;
     ahead_late_header = 0;
     ahead_late_end = 0;
+    ahead_fetch_undecided = 0;
+    ahead_fetch_late = 0;
     holds_opened = 0;
     holds_given_up = 0;
     holds_longest = 0;
