@@ -1003,6 +1003,7 @@ module tb_top;
   `include "tb_top_log_cycle_tests.svh"
   `include "tb_top_admit_tests.svh"
   `include "tb_top_cut_tests.svh"
+  `include "tb_top_open_tests.svh"
 
   // MAIN
   initial begin

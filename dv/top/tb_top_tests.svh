@@ -1863,5 +1863,6 @@ function automatic bit known_test(string name);
                       "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
       cov_test(name) || probe_test(name) || limit_test(name) || count_test(name) ||
       close_test(name) || copy_test(name) || halt_test(name) ||
-      check_test(name) || rotation_test(name) || log_cycle_test(name) || cut_test(name);
+      check_test(name) || rotation_test(name) || log_cycle_test(name) || cut_test(name) ||
+      open_test(name);
 endfunction

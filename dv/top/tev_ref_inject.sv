@@ -3,8 +3,10 @@
 // Reference model of the pattern injector lanes. For a link in self-test it makes the
 // words the lane plays, from the model's expected event of the link and the INJ_CTRL
 // and PATTERN values written over APB, and the main model takes them in place of the
-// link port. The words of a section are exact. Their timing is not, so tests keep
-// played sections clear of link deadlines and of L2 rejects.
+// link port. The words of a section are exact. Their timing is exact from the start of
+// a section, which is the cycle after the close before it or, with that close earlier,
+// the cycle after SELF_TEST is written. The copy that the receiver must hold is not
+// waited for, so tests keep played sections clear of link deadlines and of L2 rejects.
 module tev_ref_inject
   import tev_pkg::*;
   import tev_tb_pkg::*;
@@ -49,6 +51,9 @@ module tev_ref_inject
     bc = tb_top.u_model.aligned_bc(id, link);
     bad = control.bad_header ? 4'hF : 4'h0;
     words[link].delete();
+
+    // the fields are sampled in the cycle before the HEADER
+    words[link].push_back('0);
     words[link].push_back(word_of(1, {4'h1, bad, evt[23:16]}));
     words[link].push_back(word_of(0, evt[15:0]));
     words[link].push_back(word_of(0, {bad, bc}));
@@ -67,13 +72,21 @@ module tev_ref_inject
     sections_played[link]++;
   endtask
 
+  // The expected event is the link's from the cycle after the close before it, as the
+  // header check counts that close
+  function automatic bit expected_now(int link);
+    if (!tb_top.u_model.lk_since_close[link]) return 1;
+    return tb_top.u_model.lk_since[link] < tb_top.u_model.cycle;
+  endfunction
+
   // MODEL HOOKS
   // Called once a model cycle before the links take their words
   task automatic step();
     int id;
+    bit waiting;
     for (int link = 0; link < int'(NumLinks); link++) begin
-      if (!playing[link] && control_of[link].self_test &&
-          tb_top.u_model.lk_queue[link].size() > 0) begin
+      waiting = tb_top.u_model.lk_queue[link].size() > 0 && expected_now(link);
+      if (!playing[link] && control_of[link].self_test && waiting) begin
         id = tb_top.u_model.lk_queue[link][0];
         if (id != played_id[link] && !tb_top.u_model.deadline_due(link)) start_section(link, id);
       end
