@@ -1853,16 +1853,19 @@ initial begin
 end
 
 function automatic bit known_test(string name);
-  return admit_test(name) || name inside {"top_smoke", "top_model_check", "top_random_mix", "top_random_errors",
-                      "top_corner_l2r_streaming", "top_corner_no_end", "top_corner_reserve_exact",
-                      "top_corner_l2a_not_l1a", "top_corner_daq_pause", "top_r1_page_drain", "top_r2_one_line",
-                      "top_r4_builder_reset", "top_r6_dead_link", "top_r7_page_cross", "top_reset_traffic", "top_link_reset",
-                      "top_rand_init", "top_trig_errors", "top_link_errors", "top_regs", "top_target_dead_time",
-                      "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
-                      "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
-                      "top_link_ahead_masked", "top_residue_worst"} || feature_test(name) ||
-      cov_test(name) || probe_test(name) || limit_test(name) || count_test(name) ||
-      close_test(name) || copy_test(name) || short_test(name) || halt_test(name) ||
-      check_test(name) || rotation_test(name) || log_cycle_test(name) || cut_test(name) ||
-      open_test(name);
+  bit grouped;
+  grouped = feature_test(name) || cov_test(name) || probe_test(name) || limit_test(name) ||
+      count_test(name) || close_test(name) || copy_test(name) || short_test(name) ||
+      halt_test(name) || check_test(name) || rotation_test(name) || log_cycle_test(name) ||
+      cut_test(name) || open_test(name);
+  return grouped || admit_test(name) || name inside {
+      "top_smoke", "top_model_check", "top_random_mix", "top_random_errors",
+      "top_corner_l2r_streaming", "top_corner_no_end", "top_corner_reserve_exact",
+      "top_corner_l2a_not_l1a", "top_corner_daq_pause", "top_r1_page_drain", "top_r2_one_line",
+      "top_r4_builder_reset", "top_r6_dead_link", "top_r7_page_cross", "top_reset_traffic",
+      "top_link_reset", "top_rand_init", "top_trig_errors", "top_link_errors", "top_regs",
+      "top_target_dead_time", "top_target_rdo_util", "top_target_page_eff", "top_r12_reaction",
+      "top_r10_empty_sections", "top_r10_dead_links", "top_link_dataless_header",
+      "top_link_ahead_masked", "top_residue_worst"
+  };
 endfunction
