@@ -1682,6 +1682,47 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
+  // Five-word sections (HEADER, two header words, END pair) right behind each other,
+  // with runs of one to five events outside the mask in between, for which the front
+  // end sends nothing. Every HEADER waits until its event is queued, and the bus sends
+  // each event the link asks for in the last cycle that the controller's rotation
+  // allows. The runs come in blocks of 40 of one length, each length twice, in an
+  // order drawn from the seed. Every section must open with its data.
+  task automatic build_behind_masked_late();
+    int unsigned index;
+    int unsigned runs  [$];
+    cfg_gap_percent = 0;
+    cfg_desc_wait_max = 4;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    expect_no_loss = 1'b1;
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      int unsigned lengths[$] = '{1, 2, 3, 4, 5};
+      while (lengths.size() != 0) begin
+        int unsigned pick;
+        pick = rng(StreamTest) % lengths.size();
+        runs.push_back(lengths[pick]);
+        lengths.delete(pick);
+      end
+    end
+    index = define_event(24'h76_0000, 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+    push_item(ItemWaitQueued, index + 6);
+    push_section_tight(index, 0, 1'b1);
+    foreach (runs[block]) begin
+      for (int unsigned round = 0; round < 40; round++) begin
+        for (int unsigned masked = 0; masked < runs[block]; masked++) begin
+          void'(define_event(24'h76_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                             1'b0));
+        end
+        index =
+            define_event(24'h76_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+        push_item(ItemWaitQueued, index);
+        push_section_tight(index, 0, 1'b1);
+      end
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // Sections of 0 to 130 payload words, each followed by a run of up to five events
   // outside the mask, while the bus serves other links in about half the cycles. In
   // every fifth round the header of the first of two events is lost, so the section
@@ -1930,6 +1971,7 @@ module tb_link_rx;
       "copy_late": build_copy_late();
       "behind_masked": build_behind_masked();
       "behind_masked_short": build_behind_masked_short();
+      "behind_masked_late": build_behind_masked_late();
       "copy_kept_open": build_copy_kept_open();
       "ahead_skip_fetch": build_ahead_skip_fetch(1'b0);
       "ahead_skip_fetch_busy": build_ahead_skip_fetch(1'b1);
