@@ -187,6 +187,7 @@ module tb_link_rx;
   int unsigned skips_held;  // of them, with words held
   int unsigned late_closes[3];  // held-back closes with data: HEADER, END pair, after it
   int unsigned fetch_decided_seen;
+  int unsigned next_bus_waits;  // a check waits for the next copy while it is on the bus
   bit missing_due;  // the model decided a header ahead by one in the cycle before
   bit check_stray_timing;  // stray counts as the model adds them, one a cycle
   int unsigned stray_modelled;  // model stray count at the last clock edge
@@ -207,6 +208,7 @@ module tb_link_rx;
       ahead_skips = 0;
       skips_held = 0;
       fetch_decided_seen = 0;
+      next_bus_waits = 0;
       missing_due = 1'b0;
       stray_modelled = 0;
       stray_held = 0;
@@ -227,6 +229,9 @@ module tb_link_rx;
       if (fsm[3]) wait_cycles++;
       if (u_dut.u_parse.ahead && ev_timed_out[ev_advanced+1])
         error("test sets a deadline out of queue order");
+      if (u_dut.u_parse.wait_next && exp.load_valid &&
+          32'(exp.load_pos) == (ev_advanced + 1) % (2 * NumSlots))
+        next_bus_waits++;
       if (u_dut.u_parse.ahead && !cur.next_enabled) begin
         ahead_skips++;
         if (u_dut.u_parse.check && u_dut.u_parse.sec_len != '0) skips_held++;
@@ -410,6 +415,7 @@ module tb_link_rx;
   int unsigned min_fetch_decided;  // headers ahead by one into an event closed at once
   int unsigned min_fetch_given_up;
   int unsigned min_open_copy_cycles;
+  int unsigned min_next_bus_waits;
   bit          expect_no_loss;  // every section opens: no MISSING close, no stray word
 
   task automatic build_basic();
@@ -1849,10 +1855,12 @@ module tb_link_rx;
   // on its END pair, by the next HEADER or after its END pair. The section opens with
   // the held words and closes in the cycle after the MISSING close. The header's
   // HEADER closes the section before it, and the masked events close one a cycle
-  // after it. The copies are there by then on this bus model, so the check is decided
-  // on word front - 1 after the bunch word. Behind a single masked event it is
-  // decided on the bunch word itself and does not wait. A HEADER before that word
-  // gives the header up, which the model does not follow, so those cases are left out.
+  // after it. The header's event takes the second place in the cycle of that close,
+  // so on the idle bus its copy is there for the check three cycles later. The check
+  // is decided on word front - 1 after the bunch word, and behind a single masked
+  // event on the word after the bunch word, after one cycle of waiting for that copy.
+  // A HEADER before the deciding word gives the header up, which the model does not
+  // follow, so those cases are left out.
   task automatic build_ahead_close();
     cfg_gap_percent = 0;
     cfg_cap = 64;
@@ -1865,7 +1873,7 @@ module tb_link_rx;
           int unsigned next_header;  // word of the following HEADER after the bunch word
           int unsigned decided;  // word in the cycle of the check that decides
           next_header = (kind == 1) ? payload + 3 : (kind == 2) ? payload + 1 : 0;
-          decided = front - 1;
+          decided = (front > 1) ? front - 1 : 1;
           if (kind != 0 && (front > 4 || next_header < decided)) continue;
           base =
               define_event(24'h71_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
@@ -1897,6 +1905,40 @@ module tb_link_rx;
     min_late_closes = 1;
   endtask
 
+  // A header ahead by one into an event in the mask, while the bus sends every copy
+  // in the last cycle that the controller's rotation allows. The section before
+  // closes on its END pair, and in that cycle the header's event takes the second
+  // place, behind the expected event, whose header is lost. The header follows 6 to 9
+  // idle cycles after the END pair, and the next HEADER comes right behind its bunch
+  // word, 9 to 12 cycles after the close, when the copy must be there. The waiting
+  // check then closes the expected event with MISSING and opens the header's section,
+  // which the next HEADER closes with NO_END. With 6 idle cycles the check starts to
+  // wait in the cycle in which the copy is on the bus, unless the bus brought the copy
+  // earlier as the event of another link, as it can in the cycle after the close.
+  task automatic build_ahead_next_busy();
+    cfg_gap_percent = 0;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    for (int unsigned round = 0; round < 40; round++) begin
+      int unsigned base;
+      int unsigned ahead;
+      int unsigned following;
+      base = define_event(24'h77_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      void'(define_event(24'h77_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+      ahead = define_event(24'h77_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      following =
+          define_event(24'h77_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1);
+      push_item(ItemWaitQueued, following);
+      push_item(ItemQuiet, 24);
+      push_section_tight(base, 2, 1'b1);
+      push_item(ItemQuiet, 6 + round % 4);
+      push_section_tight(ahead, 0, 1'b0);
+      push_section_tight(following, 2, 1'b1);
+    end
+    min_next_bus_waits = 3;
+    push_item(ItemQuiet, 10);
+  endtask
+
   // RUN
   initial begin
     start("basic", "link_rx_");
@@ -1925,6 +1967,7 @@ module tb_link_rx;
     min_fetch_decided      = 0;
     min_fetch_given_up     = 0;
     min_open_copy_cycles   = 0;
+    min_next_bus_waits     = 0;
     expect_no_loss         = 1'b0;
     check_open_copy        = 1'b0;
     check_stray_timing     = 1'b0;
@@ -1959,6 +2002,7 @@ module tb_link_rx;
       "ahead_deadline": build_ahead_deadline();
       "ahead_stray_count": build_ahead_stray_count();
       "ahead_close": build_ahead_close();
+      "ahead_next_busy": build_ahead_next_busy();
       "bad_bunch": build_bad_bunch();
       "reset_words": build_reset_words();
       "empty_burst": build_empty_burst();
@@ -2071,6 +2115,11 @@ module tb_link_rx;
             fetch_given_up,
             min_fetch_decided,
             min_fetch_given_up
+            ));
+    if (next_bus_waits < min_next_bus_waits)
+      error($sformatf(
+            "%0d cycles in which a check waited for the copy of the event after the expected one while it was on the bus",
+            next_bus_waits
             ));
     if (open_copy_cycles < min_open_copy_cycles)
       error($sformatf("copy checked in %0d cycles of open sections", open_copy_cycles));
