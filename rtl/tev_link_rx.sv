@@ -195,7 +195,9 @@ module tev_link_rx #(
   end
 
   // In a shift the second entry becomes the window and the scout's event the second
-  // entry. The second copy stays only while its target does not change.
+  // entry. The second copy stays only while its target does not change, which it does
+  // not when a fetch of the event after the expected one starts or ends on a second
+  // entry that holds that event already.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at            <= '0;
@@ -227,8 +229,9 @@ module tev_link_rx #(
           win_loaded <= load_second && !ahead_q;
         end
       end else begin
-        win_loaded    <= win_loaded || load_window;
-        second_loaded <= (second_loaded || load_second) && ahead_q == next_wait;
+        win_loaded <= win_loaded || load_window;
+        second_loaded <= (second_loaded || load_second) &&
+            (ahead_q == next_wait || (second_held && second_pos == next_at));
         if (fill_window) begin
           win_pos  <= scout;
           win_held <= 1'b1;
