@@ -377,8 +377,8 @@ stages on the long paths. These changes were read against the requirements.
 Copy bus
 --------
 
-Working the copy bus through the header check with short sections found one more
-case of data loss.
+Working the copy bus through the header check with short sections found three more
+cases of data loss.
 
 .. list-table::
    :header-rows: 1
@@ -413,6 +413,33 @@ case of data loss.
        tail or one behind holds the accepted event from the second cycle after the
        accept); the wait assertion in
        ``tev_mec`` and the copy assertion in ``tev_top`` in every top-level test
+   * - R28
+     - A link kept its copies for a window that stepped one event a cycle past the
+       events it closes without a section, from the cycle after the check that opened
+       the section before. Behind a five-word section and k such events the copy of
+       the next section's event could come in c + 8 + k, after the next HEADER had
+       given its header up, so its section was lost although the front end followed
+       the protocol.
+     - data loss
+     - The link keeps two entries in queue order, the window and the next event that
+       it compares a header with. A scout walks ahead over the events closed without
+       a section and hands the next such event to a free entry, also in the cycle in
+       which the window's event closes, and the link asks the controller for both
+       entries by position. The copy of the next section's event is asked for from
+       the close before the section before it.
+     - ``top_copy_masked_short`` (the case as found), ``top_copy_masked_short_random_1``
+       to ``_3``; ``link_rx_behind_masked_short`` and ``link_rx_behind_masked_late_1``
+       to ``_3`` (copy bus at its limit)
+   * - R29
+     - The window left the expected event in the cycle after the check that opened its
+       section and freed its copy, so the injector lane, which plays the expected
+       event from that copy, could not start while a front-end section of it was
+       open, and its idle output replaced the link input meanwhile. Words were lost
+       from the middle of the section without a flag.
+     - data loss
+     - The window stays on the expected event until that event closes (R28).
+     - ``top_inject_open_section``, ``inject_self_test_open_section``,
+       ``link_rx_copy_kept_open``
 
 Unit layouts
 ------------
