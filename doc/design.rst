@@ -333,7 +333,7 @@ header word is compared with the copy as it stands and the injector lane sends t
 copy. The aligner sits on the copy bus, not behind the header register or the lane.
 
 The injector lane sends the header words from the same copies, selected by
-``cur.copy``, which is bit 0 of the link's queue position and a flop of the link.
+``cur.copy``, which names the copy of the window and is a flop of the link.
 The guard nibble of the bunch word is not taken from ``cur.valid`` and ``cur.slot``,
 because these are decoded from the queue of ``tev_mec`` in the same cycle, and the
 path from the queue through the link and the lane back into the parser would cross
@@ -347,17 +347,16 @@ within three cycles, and the lane asserts both. It costs one flop a lane.
 Header check wait
 ~~~~~~~~~~~~~~~~~
 
-``tev_mec`` shows a link its expected event and the one behind it, and the link
-steps through the queue one event a cycle. Events outside the link's mask queue up
-behind an open section, so when the section ends there can be six of them to close
-before the next header's own event comes into view. A header that was compared at
-its bunch word would then be stray. Instead the check waits. The section opens with
-a waiting check, its words go into the line assembly register as usual, and the
-store holds that line back until the check is made. A match releases the words. A
-failed check drops them (they never left the assembly register, so no page was
-taken) and reports the header and its words as stray. Four held words cover the
-worst case of six events in front, and the parser pays out counts that arrive
-together over the following cycles.
+A link closes the events outside its mask one a cycle. Events outside the mask queue
+up behind an open section, so when the section ends there can be six of them to close
+before the next header's own event comes into view. A header that was compared at its
+bunch word would then be stray. Instead the check waits. The section opens with a
+waiting check, its words go into the line assembly register as usual, and the store
+holds that line back until the check is made. A match releases the words. A failed
+check drops them (they never left the assembly register, so no page was taken) and
+reports the header and its words as stray. Four held words cover the worst case of six
+events in front, and the parser pays out counts that arrive together over the
+following cycles.
 
 Events that close at once need no copy, so the check compares the header only with
 the first event that does not close at once and with the event after it. When the
@@ -372,15 +371,14 @@ The controller no longer selects an expected event for each link. It drives, fro
 own flops, the event queue (eight slot numbers and the tail), three per-slot vectors
 (the link's bit of each link mask, deadline passed, rejected) and a copy bus that
 carries one event a cycle: its queue position, event counter and trigger bunch
-counter. Each link keeps its queue position, the position of its window and two
-copies of 36 bits in gated registers. The window is the first event from the
-expected one on that the link will compare a header with (see Copy window below).
-Copy j holds the queue position of parity j among the window's event and the event
-after it, so a step of the window leaves the next event's copy where it is and frees
-the other for the event after that. The link selects its slot and the per-slot bits
-locally, and compares a header with both copies. Every path from the controller to a
-link starts at a flop and ends in the link after a few gates, and the path from the
-queue through the old multiplexer to the parser is gone.
+counter. Each link keeps its queue position, two entries of a queue position each and
+two copies of 36 bits in gated registers, one copy for each entry. The entries hold
+the window, which is the first event from the expected one on that the link will
+compare a header with, and the next such event (see Copy entries below). The link
+selects its slot and the per-slot bits locally, and compares a header with both
+copies. Every path from the controller to a link starts at a flop and ends in the link
+after a few gates, and the path from the queue through the old multiplexer to the
+parser is gone.
 
 The deadline-passed bit of a slot is set from the cycle after the one in which the
 age since the L1A reaches ``LINK_TIMEOUT``. The age is 0 in the cycle of the accept,
@@ -391,52 +389,39 @@ bunch word came in the cycle after the L1A opened a section that then closed wit
 TIMEOUT. The control-path test ``ctrl_link_timeout_zero`` checks every event a link sees
 under that setting.
 
-A link tells the controller the position of its window and which copies it lacks.
-The controller asks for the window's copy only when its event does not close at
-once, for the next event's copy unless both close at once, and, while the window's
-event closes at once, for the event two positions ahead, which is the next event by
-the time it arrives. The copy bus takes the first asked-for queue index at or after a
-rotating pointer, leaving out the index it already carries.
+A link tells the controller one queue position and which copies it lacks there: that
+of the event at the position and that of the event after it (see Copy entries). The
+controller asks for the first only when its event does not close at once, for the
+second unless both close at once, and, while the event at the position closes at
+once, for the event two positions ahead. That last rule served the earlier window,
+which stepped over such events. A link now reports such a position only when it
+holds no window (it then reports its scout and asks for no copy) or when the event
+of an entry has passed its deadline, so the rule only adds a request now and then,
+within the wait bound below. The copy bus takes the first asked-for queue index at or
+after a rotating pointer, leaving out the index it already carries.
 
 The event of an L1 accept does not use the copy bus. It goes out in the cycle after
 the accept on lines of its own (the accept bus, 36 flops in ``tev_mec``), at queue
-position tail - 1, for the links at the tail or one event behind it. A link still
-loads one copy a cycle through its one aligner: the event on the copy bus if the
-link can use it, else the accepted event. Both can be of use only to a link one
-event behind the tail whose expected event arrives on the copy bus in the cycle
-after the accept. The rotation pointer then stands at the next index, which is the
-accepted event, and the link asks for it as its next event, so the copy bus sends
-it in the following cycle.
+position tail - 1, for the links whose scout waits at the tail. A link still loads
+one copy a cycle through its one aligner: the event on the copy bus if an entry wants
+it, else the accepted event. Both can be of use only when the scout hands the
+accepted event to a free entry in the cycle in which the window's copy arrives on the
+copy bus. The accepted event then misses the accept bus, and the link asks for it on
+the copy bus from the next cycle.
 
 Wait bound. No accept takes a cycle of the copy bus, so an asked-for index waits
 only behind other asked-for indices. Every pick moves the pointer past the picked
 index, so the indices between the pointer and a waiting index are passed in order,
 each once, and there are at most seven of them. An index is therefore picked at the
 latest in the eighth cycle in which it is asked for, goes out in the next cycle and
-is in the copy at the end of that cycle. A close in parser cycle c shows in the
-link's position in c + 1, so the copy of the event that the close made the next one
-can be read from c + 10 at the latest. An event accepted in cycle a (the cycle in
-which the accept is acted on) can be read from a + 2 by a link at the tail and from
-a + 3 at the latest by a link one event behind it. ``tev_mec`` asserts the eight
-cycles for every index, and the control-path testbench checks each modelled link's
-wait against the same bound, ``NumSlots`` cycles.
-
-The bound is short enough for the shortest sections. A section takes at least five
-words (HEADER, two header words, END pair). Take event X, and let h be the parser
-cycle of the HEADER of the section before X's, that of X - 1. The close of X - 2,
-which makes X the next event, comes on the END pair before h or, if X - 2's check
-still waits then, in h at the latest, where that HEADER decides the check. X's
-copy can therefore be read from h + 10. The section of X - 1 ends in h + 4 at the
-earliest, X's bunch word is checked in h + 7, and a waiting check gives the header
-up on the next HEADER, in h + 10 at the earliest, or on the fifth payload word, in
-h + 12. At h + 10 the copy is there, so the check is decided. Without a wait the
-close comes on the END pair and one cycle is spare. A bunch word parsed in the
-cycle after an accept is acted on is the earliest a link can check an accepted
-event, and the wait ends three cycles later at the earliest, with the copy there
-from a + 3. The section of an event outside the link's mask is stray, but its five
-words leave the same time for the event after it. By induction over the events, a
-link whose front end sends one section for each L1-accepted event, in order, never
-gives a header up for a missing copy.
+is in the copy at the end of that cycle. An event that a link takes in cycle t shows
+in its request from t + 1, so a copy asked for from then on can be read from t + 10
+at the latest. The window's event and the event right after it are asked for
+together. A later event in the second entry is asked for only once the window's copy
+is in, so its wait starts only then. An event accepted in cycle a (the cycle in which
+the accept is acted on) that a link takes from the accept bus can be read from a + 2.
+``tev_mec`` asserts the eight cycles for every index, and the control-path testbench
+checks each modelled link's wait against the same bound, ``NumSlots`` cycles.
 
 Three points remain:
 
@@ -445,11 +430,11 @@ Three points remain:
   c + 3 and its wait can end in c + 6 or c + 8, before the copy is there. The
   header is then given up as stray. The specification states the condition (Header
   check).
-* The copy of an event two positions ahead, sent while the window's event closes at
-  once, is missed when it arrives in a cycle in which the window does not step, and
-  is asked for again. This happens only while the window stands on the expected
-  event and a link reset holds its close back. The bound counts from the close, so
-  it still holds.
+* A header ahead by one into an event that the link closes without a section has
+  that event's copy fetched by the second entry only from the cycle after its first
+  check, so its wait can end before the copy is there. The header is then given up
+  as stray and the expected event stays expected. The specification states the
+  condition (Header check).
 * Closes are returned within the bounds of the specification (Return timing), 48
   cycles after the closing word, which a waiting check does not change.
 
@@ -561,46 +546,44 @@ and include it.
      - 11,355
      - 11,392
 
-Copy window
-~~~~~~~~~~~
+Copy entries
+~~~~~~~~~~~~
 
-A link needs no copy of an event that it closes without a section, and once the
-section of its expected event is open it needs neither that event's copy nor the
-next one. The copies therefore follow a window, a queue position that each link keeps
-(four flops) and reports to the controller in place of its expected event. The window
-steps one event a cycle:
+A link needs no copy of an event that it closes without a section. Its two entries
+hold, in queue order, the window, which is the first event from the expected one on
+that the link will compare a header with, and the next such event. The window stays
+on the expected event until that event closes, so its copy serves the whole section
+and the injector lane plays from it. A scout, a queue position of its own, walks
+ahead one event a cycle past the events that close at once, looked up from the queue
+and the per-slot bits at its position, and stops at the next event that the link will
+compare a header with. It hands that event to the first free entry. When the window's
+event closes, the entries shift, the second entry becomes the window, and the scout
+hands its event to the freed entry in that same cycle, so the next section's event is
+asked for while the section before it is still arriving. An entry that the scout fills
+in the cycle of a shift loads from the next cycle on, so no load depends on a close in
+the same cycle. A copy stays only while its entry keeps the position it was loaded
+for.
 
-* past an event that closes at once (outside the link's mask or past its deadline),
-  looked up from the queue and the per-slot bits at the window's position;
-* past the expected event in the cycle after the check that opens its section, read
-  from the parser's state output, which is a flop, or in the cycle of its close.
+A header that is not of the window's event is compared with the event after the
+expected one. When the link closes that event without a section, neither entry holds
+it. The parser's ``next_wait`` then makes the second entry fetch it, from the cycle
+after the first check that finds the header not of the window's event and for as
+long as the check waits for it, and the entry fetches its own event again afterwards.
+The parser sees the second copy only while it is that of the event after the
+expected one.
 
-It never passes an event that the link will compare a header with, so whenever a
-header is compared the copies are those of the expected event and the one after it,
-and the parser sees a copy only then. The controller's requests are unchanged, and so
-is its assertion that a link's position moves by at most one event a cycle. A window
-that jumped to its place would gain up to four cycles behind long runs of masked
-events, but a search over the eight queue entries costs each link more than the area
-margin allows, and the controller's assertion would have to change.
-
-Behind a section whose check opened in cycle c and k events that close at once, the
-window stands two events before the next compared event X in cycle c + k (one event
-before it in c + 2 if k is 1), so X's copy can be read from c + max(k, 2) + 9 and the
-copy of the event after X at most one cycle later. The controller asks for X while
-the section before is still arriving, not only while the link closes the events in
-front of X after that section's END pair.
-
-One case stays open for a front end that sends nothing for masked events. Behind an
-empty section the next HEADER can be parsed in c + 3 and the header given up in c + 8,
-seven cycles after the open section shows in the parser state, while the copy bus may
-take eight cycles to pick the index and one more to send it. No ordering of the
-window's requests helps, because both copies are needed until the check in c. Only a
-third copy per link, 36 flops, would close the window, which the area margin does not
-allow. The specification states the condition (Header check).
+A link reports one queue position to the controller (``link_pos``). It is the
+window's, with ``need_exp`` while the window's copy is missing and ``need_next`` while
+the second entry lacks the event right after the window, its own or fetched. When
+the second entry holds a later event, that event's position goes out with
+``need_exp``, once the window's copy is in. A link without a window reports its
+scout and asks for nothing.
 
 The link test ``link_rx_behind_masked`` sends sections back to back with runs of up
 to six masked events in between, for which nothing is sent, while the bus model
-serves other links in up to seven cycles in a row. Its lengths follow the bound, and
+serves other links in up to seven cycles in a row. Its lengths follow the copy bounds
+of the earlier window (the next section's copy k + 9 cycles, and at least eleven,
+after the check that opened the section before, with k events in between), and
 every other round takes the longest run they allow.
 
 Closes

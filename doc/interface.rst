@@ -239,49 +239,46 @@ one. During a link reset no close is made after the RESET close, and the closes
 resume in the cycle after the link's bit of ``STATUS.LINK_RESET_ACTIVE`` falls.
 
 A link compares headers with its own copies of two events, which the event
-controller sends to all links: the first event from the expected one on that the link
-does not close without a section, and the event after it. Once the section of the
-expected event has opened, the first such event after the expected one takes its
-place. The link moves on to it one event a cycle, from the cycle after the check that
-opens the section or after the close. The check also waits, under the rules above,
-while a copy that it compares with is still missing. Cycles below are counted from the
-cycle in which the link closes an event, as listed above, from the cycle *c* of the
-check that opens a section, and from the cycle in which an L1A is acted on. Let *k*
-be the number of events between the section's event and the first event after it
-that the link does not close without a section. Every word that arrives at the link in
-or after the cycle given here is checked with the copy:
+controller sends to all links. It keeps them in two places, in queue order. The
+*window* is the first event from the expected one on that the link does not close
+without a section, and the other place holds the next such event after the window.
+The window stays on the expected event until that event closes, also while its
+section is open, so the copy of the expected event is there for the whole section. A
+pointer runs ahead of the window, one event a cycle, past the events that the link
+closes without a section. The link *takes* the event that the pointer stands on as
+soon as one of the two places is free. This includes the cycle in which the window's
+event closes, in which the next event becomes the window and the pointer's event
+takes the freed place.
 
-* from cycle *c + 8 + max(k, 2)*, if *k* is at least 1, the copy of that first event,
-  and from cycle *c + 9 + max(k, 1)* the copy of the event after it, each not before
-  the second cycle after the L1A of its event is acted on;
-* from the ninth cycle after a close, the copy of the event that the close made the
-  event after the expected one;
-* from the second cycle after an L1A is acted on, the copy of its event, if the link
-  had no expected event or the accepted event is the one after the expected one.
+The check also waits, under the rules above, while a copy that it compares with is
+still missing. The copy of an event that the link takes in cycle *t* is there for
+every word that arrives at the link in or after cycle *t + 9*. If the link takes an
+event in the cycle after its L1A is acted on, the copy is there for every word from
+the second cycle after that L1A.
 
-A front end that sends one section for each L1-accepted event, in L1-accept order,
-never loses a section this way, also when its sections are as short as five words
-and follow each other without a gap. The section of an event outside the link's
-mask is stray but still counts for this.
+A front end that sends one section for each L1-accepted event of the link's mask, in
+L1-accept order, never loses a section this way. This holds whether it sends
+sections or nothing for the events outside the mask (such a section is stray), also
+with sections as short as five words that follow each other without a gap, for runs
+of up to five events outside the mask between two of its sections.
 
-A front end that sends nothing for the events outside the link's mask can still lose
-a section this way when it is short. If a section follows at once the END pair of a
-section of the link, *k* is at least 1, and the word that ends its wait (a HEADER, a
-fifth payload word or an eighth counted word) arrives before cycle *c + 8 + max(k, 2)*
-of the section before, the copy of its event can still be missing and the header can
-be given up as stray. With every word back to back this needs fewer than
-*max(k, 2) + 1* words in all among the payload words of the section before that
-follow its check and the first two payload words of the section itself. For
-example, if the section before has seven payload words after its check, no section
-behind up to six such events is lost this way.
+A header that is not of the expected event needs the copy of the event after the
+expected one. If the link does not close that event without a section, the link has
+taken it into its second place under the rules above, at the latest in the cycle of
+the close that made it the event after the expected one, so every word from the
+ninth cycle after that close is checked with its copy. If the word that ends the wait
+arrives earlier, the copy can still be missing and the header can be given up as
+stray. This can happen only when its HEADER arrives no later than the third cycle
+after that close.
 
-A header ahead by one is compared with the copy of the event after the expected
-one. If that event became the event after the expected one by a close, and the word
-that ends the wait arrives before the ninth cycle after that close, the copy can
-still be missing and the header can be given up as stray. This can happen only when
-its HEADER arrives no later than the third cycle after that close. The same holds
-after a check that opens the section before it, up to cycle *c + 9 + max(k, 1)*.
-Otherwise the header is decided as above.
+If the link closes the event after the expected one without a section, it holds no
+copy of that event. The second place then fetches it for this check, from the first
+check that finds the header not of the expected event and for as long as the check
+waits, and fetches its own event again afterwards. Every word from the ninth cycle
+after that first check is checked with the copy, and on an idle copy bus the check
+made three cycles after the first one already has it. If the word that ends the wait
+arrives earlier, the header can be given up as stray, and the expected event then
+stays expected. Otherwise the header is decided as above.
 
 When a header ahead by one is given up as stray for a missing copy, the expected
 event either stays expected or closes with MISSING in the cycle of that check.
@@ -1452,8 +1449,9 @@ Played sections
 The lane plays one section for every event that the link is expected to send. It
 starts a section when the link's expected event has the link in its mask, its link
 deadline has not passed, the lane has not yet played it and the receiver holds its
-copy of the event or loads it in that cycle. The copy arrives within the bounds of
-Header check, so a played section is never given up for a missing copy. An event that is
+copy of the event or loads it in that cycle, which it does from the cycle after it
+takes the event. The copy arrives within the bounds of Header check, so a played
+section is never given up for a missing copy. An event that is
 already L2-rejected is still played, as a front end would send it, and the receiver
 consumes it as described under Reject. The lane plays one event at a time and starts the next
 one only after the receiver has closed the previous one and moved on to its next

@@ -354,12 +354,13 @@ What the model does not predict:
   order of timeout entries that depends on such a slot (see Timeout entries).
 * Page numbers and banks, which are not visible at the ports. The RTL assertions on
   line FIFO overflow and page ownership cover them in every top-level test.
-* A short section right behind a run of events outside the link's mask, or a header
-  ahead by one soon after the check that opens the section before it, which the link
-  may give up while a copy is still missing (Header check). The model keeps the
-  section, so the tests that send such runs give the section in front of a run
-  enough payload words for the copies to arrive. A header ahead by one soon after a
-  close is decided from the stray counter, as described under Top-level tests.
+* A header ahead by one that the link may give up while its copy is still missing
+  (Header check). Soon after the close that made its event the one after the
+  expected event, the outcome is decided from the stray counter, as described under
+  Top-level tests. A header ahead by one into an event that the link closes without a
+  section can also be given up while the copy fetched for it is on its way. Outside
+  the window of the first case the model does not predict this, and it closes the
+  expected event MISSING.
 
 Top-level tests
 ---------------
@@ -611,19 +612,22 @@ The timing and the points settled in the specification are tested here:
 Open cases and copy timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification (Header check) leaves one case of the header check open: a
-header ahead by one whose HEADER comes within three cycles of the close that made
-its event the next one, and whose wait ends before the ninth cycle after it, can be
-given up as stray. The reference model takes such a header as matched for the time
-being and keeps enough of the link's state to undo it. Once the link is quiet, the
-test reads the link's stray counter, and if it shows the header given up, the model
-undoes what the match did (closes, stored words, page claims, counts and queue) and
-replays the later words with the header given up. A count that fits neither outcome
-fails the test. The undo is refused, and the test fails, if an event it would touch
-has already been read out or more than 64 words have passed, so the tests that open
-this case hold their L2 accepts until the counter is read. Each close carries the
-close cycle that the specification lists for its kind, and the waiting check counts
-its words as the specification does, END words included.
+The specification (Header check) leaves two cases of the header check open. In the
+first, a header ahead by one whose HEADER comes within three cycles of the close
+that made its event the next one, and whose wait ends before the ninth cycle after
+it, can be given up as stray. The second, a header ahead by one into an event that
+the link closes without a section, given up before the copy fetched for it arrives,
+is not modelled (see Scoreboard). The reference model takes a header of the first
+case as matched for the time being and keeps enough of the link's state to undo it.
+Once the link is quiet, the test reads the link's stray counter, and if it shows the
+header given up, the model undoes what the match did (closes, stored words, page
+claims, counts and queue) and replays the later words with the header given up. A
+count that fits neither outcome fails the test. The undo is refused, and the test
+fails, if an event it would touch has already been read out or more than 64 words
+have passed, so the tests that open this case hold their L2 accepts until the
+counter is read. Each close carries the close cycle that the specification lists for
+its kind, and the waiting check counts its words as the specification does, END
+words included.
 ``top_copy_ahead_window_1`` and ``_2`` send 24 such headers each, with links at five
 queue positions closing in one cycle, and a few just outside the window (cover
 points ``ahead_by_one_open``, ``ahead_by_one_header_after_window``,

@@ -205,10 +205,11 @@ package tev_pkg;
   } trig_rec_t;
 
   // EXPECTED EVENTS OF THE LINKS
-  // Every link keeps its own queue position and copies of two events: the first one
-  // it will compare a header with, its window, and the event after it. The MEC drives the queue and the per-slot state from flops,
-  // and two events a cycle for the links to copy: one that a link still needs, and
-  // the event of the L1 accept of the cycle before, which sits at the tail.
+  // Every link keeps its own queue position and copies of two events: its window, the
+  // first event from the expected one that it will compare a header with, and the next
+  // such event. The MEC drives the queue and the per-slot state from flops, and two
+  // events a cycle for the links to copy: one that a link still needs, and the event
+  // of the L1 accept of the cycle before, which sits at the tail.
   localparam int unsigned QueuePosWidth = SlotWidth + 1;
 
   typedef logic [QueuePosWidth-1:0] queue_pos_t;
@@ -228,15 +229,17 @@ package tev_pkg;
     bc_cnt_t                            accept_bc;
   } link_exp_t;
 
-  // Link to MEC, from flops of the link
+  // Link to MEC, from flops of the link. The position is the window's, or that of the
+  // second copy's event once the window's copy is in and that event is not the one
+  // after the window.
   typedef struct packed {
-    queue_pos_t pos;        // queue position of the window
-    logic       need_exp;   // no copy of the window event yet
+    queue_pos_t pos;        // queue position asked about
+    logic       need_exp;   // no copy of the event at pos yet
     logic       need_next;  // no copy of the event after it yet
   } link_pos_t;
 
-  // Expected event as the link sees it. Copy pos[0] holds the expected event and the
-  // other copy the event after it, each valid while its loaded bit is set.
+  // Expected event as the link sees it. The copy that copy selects holds the expected
+  // event and the other one the event after it, each valid while its loaded bit is set.
   typedef struct packed {
     logic           valid;          // an L1-accepted event is pending for this link
     slot_t          slot;
