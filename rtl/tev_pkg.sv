@@ -229,13 +229,12 @@ package tev_pkg;
     bc_cnt_t                            accept_bc;
   } link_exp_t;
 
-  // Link to MEC, from flops of the link. The position is the window's, or that of the
-  // second copy's event once the window's copy is in and that event is not the one
-  // after the window.
+  // Link to MEC, from flops of the link: the copies that the link asks for
   typedef struct packed {
-    queue_pos_t pos;        // queue position asked about
-    logic       need_exp;   // no copy of the event at pos yet
-    logic       need_next;  // no copy of the event after it yet
+    queue_pos_t pos;        // queue position of the window
+    logic       need_exp;   // no copy of the window event yet
+    queue_pos_t next_pos;   // event of the second entry
+    logic       need_next;  // no copy of that event yet
   } link_pos_t;
 
   // Expected event as the link sees it. The copy that copy selects holds the expected
