@@ -354,9 +354,12 @@ bunch word would then be stray. Instead the check waits. The section opens with 
 waiting check, its words go into the line assembly register as usual, and the store
 holds that line back until the check is made. A match releases the words. A failed
 check drops them (they never left the assembly register, so no page was taken) and
-reports the header and its words as stray. Four held words cover the worst case of six
-events in front, and the parser pays out counts that arrive together over the
-following cycles.
+reports the header and its words as stray. The section before closes in the cycle
+of the HEADER or the one after it, so with six events in front the check waits for at
+most five cycles and holds at most four words, and no word limit ends it. The next
+HEADER can, behind a five-word section, which is why the specification bounds the
+runs of events outside the mask in front of a section (Header check). The parser
+pays out counts that arrive together over the following cycles.
 
 Events that close at once need no copy, so the check compares the header only with
 the first event that does not close at once and with the event after it. When the
@@ -389,16 +392,12 @@ bunch word came in the cycle after the L1A opened a section that then closed wit
 TIMEOUT. The control-path test ``ctrl_link_timeout_zero`` checks every event a link sees
 under that setting.
 
-A link tells the controller one queue position and which copies it lacks there: that
-of the event at the position and that of the event after it (see Copy entries). The
-controller asks for the first only when its event does not close at once, for the
-second unless both close at once, and, while the event at the position closes at
-once, for the event two positions ahead. That last rule served the earlier window,
-which stepped over such events. A link now reports such a position only when it
-holds no window (it then reports its scout and asks for no copy) or when the event
-of an entry has passed its deadline, so the rule only adds a request now and then,
-within the wait bound below. The copy bus takes the first asked-for queue index at or
-after a rotating pointer, leaving out the index it already carries.
+A link reports the queue positions of both its entries, each with a bit that asks
+for its copy (see Copy entries), and the controller wants every position that a link
+asks for. It no longer looks up masks or deadlines for this, and its search past
+events that a link closes without a section, which served a window that stepped over
+them, is gone. The copy bus takes the first asked-for queue index at or after a
+rotating pointer, leaving out the index it already carries.
 
 The event of an L1 accept does not use the copy bus. It goes out in the cycle after
 the accept on lines of its own (the accept bus, 36 flops in ``tev_mec``), at queue
@@ -407,7 +406,7 @@ one copy a cycle through its one aligner: the event on the copy bus if an entry 
 it, else the accepted event. Both can be of use only when the scout hands the
 accepted event to a free entry in the cycle in which the window's copy arrives on the
 copy bus. The accepted event then misses the accept bus, and the link asks for it on
-the copy bus from the next cycle.
+the copy bus from the next cycle, as for any event that it takes in that cycle.
 
 Wait bound. No accept takes a cycle of the copy bus, so an asked-for index waits
 only behind other asked-for indices. Every pick moves the pointer past the picked
@@ -415,15 +414,15 @@ index, so the indices between the pointer and a waiting index are passed in orde
 each once, and there are at most seven of them. An index is therefore picked at the
 latest in the eighth cycle in which it is asked for, goes out in the next cycle and
 is in the copy at the end of that cycle. An event that a link takes in cycle t shows
-in its request from t + 1, so a copy asked for from then on can be read from t + 10
-at the latest. The window's event and the event right after it are asked for
-together. A later event in the second entry is asked for only once the window's copy
-is in, so its wait starts only then. An event accepted in cycle a (the cycle in which
-the accept is acted on) that a link takes from the accept bus can be read from a + 2.
+in its request from t + 1, whichever entry takes it, so its copy can be read from
+t + 10 at the latest and serves every word from t + 9. An event accepted in cycle a
+(the cycle in which the accept is acted on) that a link takes from the accept bus can
+be read from a + 2.
 ``tev_mec`` asserts the eight cycles for every index, and the control-path testbench
 checks each modelled link's wait against the same bound, ``NumSlots`` cycles.
 
-Three points remain:
+Four points remain, besides those of the promise for short sections (see Short
+sections behind events outside the mask below):
 
 * A header ahead by one reads the copy of the event after the expected one. When it
   follows at once the close that made that event the next one, it is checked in
@@ -435,6 +434,15 @@ Three points remain:
   check, so its wait can end before the copy is there. The header is then given up
   as stray and the expected event stays expected. The specification states the
   condition (Header check).
+* The second copy's loaded bit is cleared whenever a fetch starts or ends, also when
+  the fetched event is the entry's own. A copy that arrives in the very cycle of the
+  first check that waits for it is therefore lost and asked for again, and after any
+  fetch the entry asks for its own event anew. This widens the first point: a header
+  ahead by one can be given up when its HEADER comes up to six cycles after the
+  close, or up to three cycles after the end of a stray header's fetch. Keeping the
+  bit when ``second_pos`` equals the event after the expected one would remove both
+  widenings. The specification states the condition as the design stands (Header
+  check).
 * Closes are returned within the bounds of the specification (Return timing), 48
   cycles after the closing word, which a waiting check does not change.
 
@@ -562,22 +570,22 @@ hands its event to the freed entry in that same cycle, so the next section's eve
 asked for while the section before it is still arriving. An entry that the scout fills
 in the cycle of a shift loads from the next cycle on, so no load depends on a close in
 the same cycle. A copy stays only while its entry keeps the position it was loaded
-for.
+for, and the second copy is also dropped when a fetch starts or ends (below).
 
 A header that is not of the window's event is compared with the event after the
-expected one. When the link closes that event without a section, neither entry holds
-it. The parser's ``next_wait`` then makes the second entry fetch it, from the cycle
-after the first check that finds the header not of the window's event and for as
-long as the check waits for it, and the entry fetches its own event again afterwards.
-The parser sees the second copy only while it is that of the event after the
-expected one.
+expected one. Whenever the check waits for that copy, the parser's ``next_wait``
+makes the second entry fetch the event after the expected one, from the cycle after
+the first such check and for as long as the check waits, and the entry fetches its
+own event again afterwards. This is how the link gets the copy of an event that it
+closes without a section, which neither entry holds. While the entry fetches, the
+scout hands no other event to it. The parser sees the second copy only while it is
+that of the event after the expected one.
 
-A link reports one queue position to the controller (``link_pos``). It is the
-window's, with ``need_exp`` while the window's copy is missing and ``need_next`` while
-the second entry lacks the event right after the window, its own or fetched. When
-the second entry holds a later event, that event's position goes out with
-``need_exp``, once the window's copy is in. A link without a window reports its
-scout and asks for nothing.
+A link reports both entries to the controller at once (``link_pos``): the window's
+queue position in ``pos`` with ``need_exp`` while its copy is missing, and the second
+entry's position in ``next_pos`` with ``need_next`` while that copy is missing. During
+a fetch ``next_pos`` is the event after the expected one. An entry is asked for from
+the cycle after the scout fills it, and a link without a window asks for nothing.
 
 The link test ``link_rx_behind_masked`` sends sections back to back with runs of up
 to six masked events in between, for which nothing is sent, while the bus model
@@ -585,6 +593,95 @@ serves other links in up to seven cycles in a row. Its lengths follow the copy b
 of the earlier window (the next section's copy k + 9 cycles, and at least eleven,
 after the check that opened the section before, with k events in between), and
 every other round takes the longest run they allow.
+
+Short sections behind events outside the mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification promises that a front end loses no section to a waiting header
+check under three conditions (Header check). Here is the argument. We follow one link
+whose front end sends a section for every event of its mask in queue order, each of
+at least five words and ended by its END pair, with well-formed headers and no link
+reset. Let W and X be the events of two sections that follow each other in its
+stream, h_W and h_X the cycles of their HEADERs, U the event of the section before W,
+and k the number of events between W and X that the link closes without a section.
+The condition on the runs is k <= 5 and k < h_X - h_W.
+
+* The wait of X's check cannot be ended before h_X + 5. The earliest word that ends
+  it is the next HEADER behind a section of five words. A fifth payload word comes
+  in h_X + 7 at the earliest and an eighth counted word in h_X + 10. Since W's
+  section has five words or more, this is the tenth word after W's HEADER or later.
+  The check made in h_X + 6 is the last one that must decide.
+* W's section closes in the cycle after its second END, which is h_X at the latest,
+  or, if its check still waits then, in the cycle in which the check opens it. That
+  is h_X + 1 at the latest, because the check made in h_X + 1 already pairs with X's
+  HEADER. The same holds for U with h_W.
+* The k events close one a cycle after W (Header check, close cycles), so X is the
+  expected event from c_W + k + 1, with c_W the close of W. The closes are in time
+  if c_W + k <= h_X + 5.
+* X is taken at the latest in the shift at U's close (h_W + 1 at the latest), in
+  which W becomes the window and the scout hands its event to the freed entry,
+  provided the scout stands on X by then. The scout walks one event a cycle from the
+  cycle after it hands W on, so it stands on X from t_W + k + 1, or from the cycle
+  after X's L1A is acted on if that is later.
+* A copy taken in t serves every word from t + 9, because it is asked for in t + 1,
+  picked behind at most seven other indices and loaded in the cycle after the pick.
+  X's copy is in time if t_X <= h_X - 4, and the shift at U's close is h_W + 1 <=
+  h_X - 4.
+
+By induction over the sections, t_W <= h_W - 4, so the scout term is t_W + k + 1 <=
+h_X - 4 when k < h_X - h_W. W's copy then serves every word from h_W + 5, so W's
+check is decided by h_W + 6 as far as its copy goes, and its closes in front by
+c_U + k_W + 1 <= h_W + 6 (the step before). Hence c_W <= max(h_X, h_W + 6), and
+c_W + k <= h_X + 5 for k <= 5 and k < h_X - h_W. The induction starts at a section
+with nothing in front. For five-word sections that follow each other at once, k is
+at most four. A run of five needs one more cycle from W's HEADER to X's, a sixth word
+or an idle cycle.
+
+An event that the link takes from the accept bus has its copy at once, so a late L1A
+costs no copy time, and the scout is never behind an event accepted late, because
+L1As come one a cycle. The exception is the cycle in which the window's copy
+arrives on the copy bus. The accepted event then counts as taken in a + 1, with a the
+cycle in which the accept is acted on, and its copy is in time if its HEADER comes at
+least five cycles after a, six after the L1A.
+
+A stray header is compared with the window and then with the event after it. When
+that copy is missing, the second entry fetches it while the check waits and then
+asks for its own event again. The stray check's wait ends at the latest in the check
+that pairs with the next HEADER. For a stray section between U and W, that is W's
+HEADER, so X counts as taken in h_W + 1 at the latest and is in time with no cycle to
+spare. If X's L1A is acted on while the fetch runs, the scout hands X on only in the
+cycle after the wait ends, h_W + 2 at the latest, which is one cycle late for
+h_X = h_W + 5 when the copy bus takes its full eight cycles. That L1A comes 6 to 15
+cycles before X's HEADER, hence the sixteen cycles of the specification for a front
+end that sends stray sections.
+
+What the conditions leave out, and what the eight slots do about it:
+
+* Six events between two sections. W, the six and X fit in eight slots, and a HEADER
+  five cycles after X's would end X's wait while the closes in front still run
+  (Header check). Its event needs a slot of its own, and with its L1A at least six
+  cycles before that HEADER, its L0 comes before W's close, so the eight slots
+  exclude this ending. Without that condition they do not, because Return timing
+  lets a slot come back in the cycle in which its event is complete. With six
+  events, X's copy and the sections after it also lose the margin that the
+  induction uses, and we have not followed them further, so the specification keeps
+  the runs at five.
+* A run of five behind a five-word section that the next HEADER follows at once. It
+  is safe unless W's section closed in h_X + 1 (the closes then end in h_X + 6, after
+  the HEADER in h_X + 5 has ended the wait) or W was taken in h_W - 4, the latest
+  the induction allows (the scout then reaches X in h_W + 2, and its copy can come
+  one cycle late). When the lateness comes straight from a run in front of W or U,
+  the last events of that run, W, the five events and X do not fit in eight slots
+  with one trigger message a cycle. It can also come back through the copies, and
+  that the slots do not exclude. A section whose check is decided only in the cycle
+  after the next HEADER closes then, so the event two sections on is taken one cycle
+  later. Its copy then comes only in time for the check that pairs with the HEADER
+  after its own section, and that section closes late as well. With the copy bus at its
+  bound every time, one run of five behind a five-word section can therefore make a
+  later one lose a section. This is an open point, and the specification does not
+  promise it.
+* A HEADER sooner after its L1A than the bounds above, in the two cases described
+  above. Both are open points.
 
 Closes
 ~~~~~~

@@ -208,8 +208,14 @@ and a second END that is the eighth word gives the header up. Words after the EN
 pair are not counted, because nothing is held after it.
 
 Eight slots leave at most six events in front of the header's own event when it
-follows a section of the link. The check then waits for at most five cycles and
-holds at most four words, so a section is never lost this way.
+follows a section of the link. That section closes in the cycle of the HEADER, or in
+the cycle after it if its own check was still waiting then, and the events in front
+close one a cycle after it. With its copies there, the check therefore waits for
+these closes for at most five cycles and holds at most four words, so neither word
+limit can end this wait. The next HEADER can. Behind a section of exactly five words
+it ends the wait when the last close in front comes later than the fifth cycle after
+the section's HEADER, which takes six events in front, or five behind a section that
+closed in the cycle after the HEADER.
 
 A header is checked in the cycle after its second header word and, while the check
 waits, again in every later cycle. A check made in cycle *t* uses the copies and
@@ -254,31 +260,49 @@ The check also waits, under the rules above, while a copy that it compares with 
 still missing. The copy of an event that the link takes in cycle *t* is there for
 every word that arrives at the link in or after cycle *t + 9*. If the link takes an
 event in the cycle after its L1A is acted on, the copy is there for every word from
-the second cycle after that L1A.
+the second cycle after that L1A, unless the link loads the copy of its window in that
+same cycle. The event then counts as taken in that cycle under the rule above.
 
 A front end that sends one section for each L1-accepted event of the link's mask, in
-L1-accept order, never loses a section this way. This holds whether it sends
-sections or nothing for the events outside the mask (such a section is stray), also
-with sections as short as five words that follow each other without a gap, for runs
-of up to five events outside the mask between two of its sections.
+L1-accept order, never loses a section this way when:
+
+* every section it sends has at least five words and ends with its END pair;
+* at most five events outside the mask lie between two of its sections, and fewer
+  than there are cycles from the HEADER of the section before them to the next
+  HEADER, so at most four behind a section of five words that the next HEADER
+  follows at once;
+* every HEADER comes at least six cycles after the L1A of its event, or at least
+  sixteen if the front end sends sections for events outside its mask.
+
+Sections may follow each other without a gap, and for an event outside the mask the
+front end may send a section (which is stray) or nothing.
 
 A header that is not of the expected event needs the copy of the event after the
 expected one. If the link does not close that event without a section, the link has
 taken it into its second place under the rules above, at the latest in the cycle of
 the close that made it the event after the expected one, so every word from the
-ninth cycle after that close is checked with its copy. If the word that ends the wait
-arrives earlier, the copy can still be missing and the header can be given up as
-stray. This can happen only when its HEADER arrives no later than the third cycle
-after that close.
+ninth cycle after that close is checked with its copy. There are two exceptions. If
+the copy arrives in the very cycle of the first check that waits for it, the link
+asks for it again, and every word from the ninth cycle after that check is checked
+with it. After a wait in which the second place fetched a copy for an earlier header
+(see below), every word from the ninth cycle after the check that ended that wait is
+checked with it. If the word that ends the wait arrives before the copy, the header
+can be given up as stray. This can happen only when its HEADER arrives no later than
+the third cycle after that close or after the end of such a fetch, or no later than
+the sixth cycle after the close when the copy arrives with its first check.
 
 If the link closes the event after the expected one without a section, it holds no
 copy of that event. The second place then fetches it for this check, from the first
 check that finds the header not of the expected event and for as long as the check
 waits, and fetches its own event again afterwards. Every word from the ninth cycle
 after that first check is checked with the copy, and on an idle copy bus the check
-made three cycles after the first one already has it. If the word that ends the wait
-arrives earlier, the header can be given up as stray, and the expected event then
-stays expected. Otherwise the header is decided as above.
+made three cycles after the first one already has it. While it fetches, the link
+takes no other event into the second place. Afterwards the copy of its own event is
+there for every word from the ninth cycle after the check that ends the wait, and an
+event that the pointer stood on meanwhile counts as taken in the cycle after that
+check. If the word that ends the wait arrives earlier, the header can be given up as
+stray, and the expected event then stays expected. Otherwise the header is decided
+as above.
 
 When a header ahead by one is given up as stray for a missing copy, the expected
 event either stays expected or closes with MISSING in the cycle of that check.

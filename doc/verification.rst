@@ -358,9 +358,16 @@ What the model does not predict:
   (Header check). Soon after the close that made its event the one after the
   expected event, the outcome is decided from the stray counter, as described under
   Top-level tests. A header ahead by one into an event that the link closes without a
-  section can also be given up while the copy fetched for it is on its way. Outside
-  the window of the first case the model does not predict this, and it closes the
-  expected event MISSING.
+  section can also be given up while the copy fetched for it is on its way, and so
+  can a header ahead by one whose copy arrives in the cycle of its first waiting
+  check or that comes right behind a stray header whose check fetched a copy.
+  Outside the window of the first case the model does not predict these, and it
+  closes the expected event MISSING.
+* A section lost outside the conditions of the promise for short sections (Header
+  check): a run of five events outside the mask behind a five-word section that the
+  next HEADER follows at once, or a HEADER less than six cycles (sixteen with stray
+  sections) after its L1A. The model keeps every such section, so a test that goes
+  there relies on the copy bus being faster than its bound.
 
 Top-level tests
 ---------------
@@ -660,11 +667,14 @@ three tests now check these cases:
   word in d + 8 goes to the section. The header is not given up, and the section
   opens with its four words and UNEXP_CTRL, TRUNCATED at two words or with five
   words (``top_check_deadline_eighth``, ``top_check_give_up_eighth``). The check in
-  d + 2, in the gap, still waits, because the close in d + 1 asks for the copy of a
-  new event after the expected one and the word of d + 1 is not checked with it.
-  The model keeps a waiting check for exactly one cycle after such a close, when
-  the header does not match the new expected event, and takes the copy as there
-  in the next cycle.
+  d + 2, in the gap, still waits. The close in d + 1 shifts the link's entries, and
+  the link takes event 2, now the event after the expected one, into its second
+  entry in that cycle and asks for its copy from d + 2, so the word of d + 1 is not
+  checked with it. The model keeps a waiting check for exactly one cycle after such
+  a close, when the header does not match the new expected event, and takes the
+  copy as there in the next cycle. In these rounds the check waits from d + 3 on
+  for the closes in front anyway, so the copy's real arrival does not change the
+  outcome.
 * A header in D, the first cycle after a link reset during which seven events
   reached their deadlines, waits from D + 3 to D + 7 while the closes held by the
   reset are made in D + 1 to D + 7. A fifth payload word in D + 7 is stored with the

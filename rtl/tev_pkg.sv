@@ -208,8 +208,8 @@ package tev_pkg;
   // Every link keeps its own queue position and copies of two events: its window, the
   // first event from the expected one that it will compare a header with, and the next
   // such event. The MEC drives the queue and the per-slot state from flops, and two
-  // events a cycle for the links to copy: one that a link still needs, and the event
-  // of the L1 accept of the cycle before, which sits at the tail.
+  // events a cycle for the links to copy: one that a link asks for, and the event of
+  // the L1 accept of the cycle before, the last one in the queue.
   localparam int unsigned QueuePosWidth = SlotWidth + 1;
 
   typedef logic [QueuePosWidth-1:0] queue_pos_t;
@@ -233,7 +233,7 @@ package tev_pkg;
   typedef struct packed {
     queue_pos_t pos;        // queue position of the window
     logic       need_exp;   // no copy of the window event yet
-    queue_pos_t next_pos;   // event of the second entry
+    queue_pos_t next_pos;   // second entry, or the event it fetches
     logic       need_next;  // no copy of that event yet
   } link_pos_t;
 
