@@ -333,7 +333,7 @@ header word is compared with the copy as it stands and the injector lane sends t
 copy. The aligner sits on the copy bus, not behind the header register or the lane.
 
 The injector lane sends the header words from the same copies, selected by
-``cur.copy``, which is bit 0 of the link's queue position and a flop of the link.
+``cur.copy``, which names the copy of the window and is a flop of the link.
 The guard nibble of the bunch word is not taken from ``cur.valid`` and ``cur.slot``,
 because these are decoded from the queue of ``tev_mec`` in the same cycle, and the
 path from the queue through the link and the lane back into the parser would cross
@@ -347,17 +347,19 @@ within three cycles, and the lane asserts both. It costs one flop a lane.
 Header check wait
 ~~~~~~~~~~~~~~~~~
 
-``tev_mec`` shows a link its expected event and the one behind it, and the link
-steps through the queue one event a cycle. Events outside the link's mask queue up
-behind an open section, so when the section ends there can be six of them to close
-before the next header's own event comes into view. A header that was compared at
-its bunch word would then be stray. Instead the check waits. The section opens with
-a waiting check, its words go into the line assembly register as usual, and the
-store holds that line back until the check is made. A match releases the words. A
-failed check drops them (they never left the assembly register, so no page was
-taken) and reports the header and its words as stray. Four held words cover the
-worst case of six events in front, and the parser pays out counts that arrive
-together over the following cycles.
+A link closes the events outside its mask one a cycle. Events outside the mask queue
+up behind an open section, so when the section ends there can be six of them to close
+before the next header's own event comes into view. A header that was compared at its
+bunch word would then be stray. Instead the check waits. The section opens with a
+waiting check, its words go into the line assembly register as usual, and the store
+holds that line back until the check is made. A match releases the words. A failed
+check drops them (they never left the assembly register, so no page was taken) and
+reports the header and its words as stray. The section before closes in the cycle
+of the HEADER or the one after it, so with six events in front the check waits for at
+most five cycles and holds at most four words, and no word limit ends it. The next
+HEADER can, behind a five-word section, which is why the specification bounds the
+runs of events outside the mask in front of a section (Header check). The parser
+pays out counts that arrive together over the following cycles.
 
 Events that close at once need no copy, so the check compares the header only with
 the first event that does not close at once and with the event after it. When the
@@ -372,15 +374,14 @@ The controller no longer selects an expected event for each link. It drives, fro
 own flops, the event queue (eight slot numbers and the tail), three per-slot vectors
 (the link's bit of each link mask, deadline passed, rejected) and a copy bus that
 carries one event a cycle: its queue position, event counter and trigger bunch
-counter. Each link keeps its queue position, the position of its window and two
-copies of 36 bits in gated registers. The window is the first event from the
-expected one on that the link will compare a header with (see Copy window below).
-Copy j holds the queue position of parity j among the window's event and the event
-after it, so a step of the window leaves the next event's copy where it is and frees
-the other for the event after that. The link selects its slot and the per-slot bits
-locally, and compares a header with both copies. Every path from the controller to a
-link starts at a flop and ends in the link after a few gates, and the path from the
-queue through the old multiplexer to the parser is gone.
+counter. Each link keeps its queue position, two entries of a queue position each and
+two copies of 36 bits in gated registers, one copy for each entry. The entries hold
+the window, which is the first event from the expected one on that the link will
+compare a header with, and the next such event (see Copy entries below). The link
+selects its slot and the per-slot bits locally, and compares a header with both
+copies. Every path from the controller to a link starts at a flop and ends in the link
+after a few gates, and the path from the queue through the old multiplexer to the
+parser is gone.
 
 The deadline-passed bit of a slot is set from the cycle after the one in which the
 age since the L1A reaches ``LINK_TIMEOUT``. The age is 0 in the cycle of the accept,
@@ -391,65 +392,57 @@ bunch word came in the cycle after the L1A opened a section that then closed wit
 TIMEOUT. The control-path test ``ctrl_link_timeout_zero`` checks every event a link sees
 under that setting.
 
-A link tells the controller the position of its window and which copies it lacks.
-The controller asks for the window's copy only when its event does not close at
-once, for the next event's copy unless both close at once, and, while the window's
-event closes at once, for the event two positions ahead, which is the next event by
-the time it arrives. The copy bus takes the first asked-for queue index at or after a
+A link reports the queue positions of both its entries, each with a bit that asks
+for its copy (see Copy entries), and the controller wants every position that a link
+asks for. It no longer looks up masks or deadlines for this, and its search past
+events that a link closes without a section, which served a window that stepped over
+them, is gone. The copy bus takes the first asked-for queue index at or after a
 rotating pointer, leaving out the index it already carries.
 
 The event of an L1 accept does not use the copy bus. It goes out in the cycle after
 the accept on lines of its own (the accept bus, 36 flops in ``tev_mec``), at queue
-position tail - 1, for the links at the tail or one event behind it. A link still
-loads one copy a cycle through its one aligner: the event on the copy bus if the
-link can use it, else the accepted event. Both can be of use only to a link one
-event behind the tail whose expected event arrives on the copy bus in the cycle
-after the accept. The rotation pointer then stands at the next index, which is the
-accepted event, and the link asks for it as its next event, so the copy bus sends
-it in the following cycle.
+position tail - 1, for the links whose scout waits at the tail. A link still loads
+one copy a cycle through its one aligner: the event on the copy bus if an entry wants
+it, else the accepted event. Both can be of use only when the scout hands the
+accepted event to a free entry in the cycle in which the window's copy arrives on the
+copy bus. The accepted event then misses the accept bus, and the link asks for it on
+the copy bus from the next cycle, as for any event that it takes in that cycle.
 
 Wait bound. No accept takes a cycle of the copy bus, so an asked-for index waits
 only behind other asked-for indices. Every pick moves the pointer past the picked
 index, so the indices between the pointer and a waiting index are passed in order,
 each once, and there are at most seven of them. An index is therefore picked at the
 latest in the eighth cycle in which it is asked for, goes out in the next cycle and
-is in the copy at the end of that cycle. A close in parser cycle c shows in the
-link's position in c + 1, so the copy of the event that the close made the next one
-can be read from c + 10 at the latest. An event accepted in cycle a (the cycle in
-which the accept is acted on) can be read from a + 2 by a link at the tail and from
-a + 3 at the latest by a link one event behind it. ``tev_mec`` asserts the eight
-cycles for every index, and the control-path testbench checks each modelled link's
-wait against the same bound, ``NumSlots`` cycles.
+is in the copy at the end of that cycle. An event that a link takes in cycle t shows
+in its request from t + 1, whichever entry takes it, so its copy can be read from
+t + 10 at the latest and serves every word from t + 9. An event accepted in cycle a
+(the cycle in which the accept is acted on) that a link takes from the accept bus can
+be read from a + 2.
+``tev_mec`` asserts the eight cycles for every index, and the control-path testbench
+checks each modelled link's wait against the same bound, ``NumSlots`` cycles.
 
-The bound is short enough for the shortest sections. A section takes at least five
-words (HEADER, two header words, END pair). Take event X, and let h be the parser
-cycle of the HEADER of the section before X's, that of X - 1. The close of X - 2,
-which makes X the next event, comes on the END pair before h or, if X - 2's check
-still waits then, in h at the latest, where that HEADER decides the check. X's
-copy can therefore be read from h + 10. The section of X - 1 ends in h + 4 at the
-earliest, X's bunch word is checked in h + 7, and a waiting check gives the header
-up on the next HEADER, in h + 10 at the earliest, or on the fifth payload word, in
-h + 12. At h + 10 the copy is there, so the check is decided. Without a wait the
-close comes on the END pair and one cycle is spare. A bunch word parsed in the
-cycle after an accept is acted on is the earliest a link can check an accepted
-event, and the wait ends three cycles later at the earliest, with the copy there
-from a + 3. The section of an event outside the link's mask is stray, but its five
-words leave the same time for the event after it. By induction over the events, a
-link whose front end sends one section for each L1-accepted event, in order, never
-gives a header up for a missing copy.
-
-Three points remain:
+Four points remain, besides those of the promise for short sections (see Short
+sections behind events outside the mask below):
 
 * A header ahead by one reads the copy of the event after the expected one. When it
   follows at once the close that made that event the next one, it is checked in
   c + 3 and its wait can end in c + 6 or c + 8, before the copy is there. The
   header is then given up as stray. The specification states the condition (Header
   check).
-* The copy of an event two positions ahead, sent while the window's event closes at
-  once, is missed when it arrives in a cycle in which the window does not step, and
-  is asked for again. This happens only while the window stands on the expected
-  event and a link reset holds its close back. The bound counts from the close, so
-  it still holds.
+* A header ahead by one into an event that the link closes without a section has
+  that event's copy fetched by the second entry only from the cycle after its first
+  check, so its wait can end before the copy is there. The header is then given up
+  as stray and the expected event stays expected. The specification states the
+  condition (Header check).
+* The second copy's loaded bit is cleared whenever a fetch starts or ends, also when
+  the fetched event is the entry's own. A copy that arrives in the very cycle of the
+  first check that waits for it is therefore lost and asked for again, and after any
+  fetch the entry asks for its own event anew. This widens the first point: a header
+  ahead by one can be given up when its HEADER comes up to six cycles after the
+  close, or up to three cycles after the end of a stray header's fetch. Keeping the
+  bit when ``second_pos`` equals the event after the expected one would remove both
+  widenings. The specification states the condition as the design stands (Header
+  check).
 * Closes are returned within the bounds of the specification (Return timing), 48
   cycles after the closing word, which a waiting check does not change.
 
@@ -561,47 +554,134 @@ and include it.
      - 11,355
      - 11,392
 
-Copy window
-~~~~~~~~~~~
+Copy entries
+~~~~~~~~~~~~
 
-A link needs no copy of an event that it closes without a section, and once the
-section of its expected event is open it needs neither that event's copy nor the
-next one. The copies therefore follow a window, a queue position that each link keeps
-(four flops) and reports to the controller in place of its expected event. The window
-steps one event a cycle:
+A link needs no copy of an event that it closes without a section. Its two entries
+hold, in queue order, the window, which is the first event from the expected one on
+that the link will compare a header with, and the next such event. The window stays
+on the expected event until that event closes, so its copy serves the whole section
+and the injector lane plays from it. A scout, a queue position of its own, walks
+ahead one event a cycle past the events that close at once, looked up from the queue
+and the per-slot bits at its position, and stops at the next event that the link will
+compare a header with. It hands that event to the first free entry. When the window's
+event closes, the entries shift, the second entry becomes the window, and the scout
+hands its event to the freed entry in that same cycle, so the next section's event is
+asked for while the section before it is still arriving. An entry that the scout fills
+in the cycle of a shift loads from the next cycle on, so no load depends on a close in
+the same cycle. A copy stays only while its entry keeps the position it was loaded
+for, and the second copy is also dropped when a fetch starts or ends (below).
 
-* past an event that closes at once (outside the link's mask or past its deadline),
-  looked up from the queue and the per-slot bits at the window's position;
-* past the expected event in the cycle after the check that opens its section, read
-  from the parser's state output, which is a flop, or in the cycle of its close.
+A header that is not of the window's event is compared with the event after the
+expected one. Whenever the check waits for that copy, the parser's ``next_wait``
+makes the second entry fetch the event after the expected one, from the cycle after
+the first such check and for as long as the check waits, and the entry fetches its
+own event again afterwards. This is how the link gets the copy of an event that it
+closes without a section, which neither entry holds. While the entry fetches, the
+scout hands no other event to it. The parser sees the second copy only while it is
+that of the event after the expected one.
 
-It never passes an event that the link will compare a header with, so whenever a
-header is compared the copies are those of the expected event and the one after it,
-and the parser sees a copy only then. The controller's requests are unchanged, and so
-is its assertion that a link's position moves by at most one event a cycle. A window
-that jumped to its place would gain up to four cycles behind long runs of masked
-events, but a search over the eight queue entries costs each link more than the area
-margin allows, and the controller's assertion would have to change.
-
-Behind a section whose check opened in cycle c and k events that close at once, the
-window stands two events before the next compared event X in cycle c + k (one event
-before it in c + 2 if k is 1), so X's copy can be read from c + max(k, 2) + 9 and the
-copy of the event after X at most one cycle later. The controller asks for X while
-the section before is still arriving, not only while the link closes the events in
-front of X after that section's END pair.
-
-One case stays open for a front end that sends nothing for masked events. Behind an
-empty section the next HEADER can be parsed in c + 3 and the header given up in c + 8,
-seven cycles after the open section shows in the parser state, while the copy bus may
-take eight cycles to pick the index and one more to send it. No ordering of the
-window's requests helps, because both copies are needed until the check in c. Only a
-third copy per link, 36 flops, would close the window, which the area margin does not
-allow. The specification states the condition (Header check).
+A link reports both entries to the controller at once (``link_pos``): the window's
+queue position in ``pos`` with ``need_exp`` while its copy is missing, and the second
+entry's position in ``next_pos`` with ``need_next`` while that copy is missing. During
+a fetch ``next_pos`` is the event after the expected one. An entry is asked for from
+the cycle after the scout fills it, and a link without a window asks for nothing.
 
 The link test ``link_rx_behind_masked`` sends sections back to back with runs of up
 to six masked events in between, for which nothing is sent, while the bus model
-serves other links in up to seven cycles in a row. Its lengths follow the bound, and
+serves other links in up to seven cycles in a row. Its lengths follow the copy bounds
+of the earlier window (the next section's copy k + 9 cycles, and at least eleven,
+after the check that opened the section before, with k events in between), and
 every other round takes the longest run they allow.
+
+Short sections behind events outside the mask
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification promises that a front end loses no section to a waiting header
+check under three conditions (Header check). Here is the argument. We follow one link
+whose front end sends a section for every event of its mask in queue order, each of
+at least five words and ended by its END pair, with well-formed headers and no link
+reset. Let W and X be the events of two sections that follow each other in its
+stream, h_W and h_X the cycles of their HEADERs, U the event of the section before W,
+and k the number of events between W and X that the link closes without a section.
+The condition on the runs is k <= 5 and k < h_X - h_W.
+
+* The wait of X's check cannot be ended before h_X + 5. The earliest word that ends
+  it is the next HEADER behind a section of five words. A fifth payload word comes
+  in h_X + 7 at the earliest and an eighth counted word in h_X + 10. Since W's
+  section has five words or more, this is the tenth word after W's HEADER or later.
+  The check made in h_X + 6 is the last one that must decide.
+* W's section closes in the cycle after its second END, which is h_X at the latest,
+  or, if its check still waits then, in the cycle in which the check opens it. That
+  is h_X + 1 at the latest, because the check made in h_X + 1 already pairs with X's
+  HEADER. The same holds for U with h_W.
+* The k events close one a cycle after W (Header check, close cycles), so X is the
+  expected event from c_W + k + 1, with c_W the close of W. The closes are in time
+  if c_W + k <= h_X + 5.
+* X is taken at the latest in the shift at U's close (h_W + 1 at the latest), in
+  which W becomes the window and the scout hands its event to the freed entry,
+  provided the scout stands on X by then. The scout walks one event a cycle from the
+  cycle after it hands W on, so it stands on X from t_W + k + 1, or from the cycle
+  after X's L1A is acted on if that is later.
+* A copy taken in t serves every word from t + 9, because it is asked for in t + 1,
+  picked behind at most seven other indices and loaded in the cycle after the pick.
+  X's copy is in time if t_X <= h_X - 4, and the shift at U's close is h_W + 1 <=
+  h_X - 4.
+
+By induction over the sections, t_W <= h_W - 4, so the scout term is t_W + k + 1 <=
+h_X - 4 when k < h_X - h_W. W's copy then serves every word from h_W + 5, so W's
+check is decided by h_W + 6 as far as its copy goes, and its closes in front by
+c_U + k_W + 1 <= h_W + 6 (the step before). Hence c_W <= max(h_X, h_W + 6), and
+c_W + k <= h_X + 5 for k <= 5 and k < h_X - h_W. The induction starts at a section
+with nothing in front. For five-word sections that follow each other at once, k is
+at most four. A run of five needs one more cycle from W's HEADER to X's, a sixth word
+or an idle cycle.
+
+An event that the link takes from the accept bus has its copy at once, so a late L1A
+costs no copy time, and the scout is never behind an event accepted late, because
+L1As come one a cycle. The exception is the cycle in which the window's copy
+arrives on the copy bus. The accepted event then counts as taken in a + 1, with a the
+cycle in which the accept is acted on, and its copy is in time if its HEADER comes at
+least five cycles after a, six after the L1A.
+
+A stray header is compared with the window and then with the event after it. When
+that copy is missing, the second entry fetches it while the check waits and then
+asks for its own event again. The stray check's wait ends at the latest in the check
+that pairs with the next HEADER. For a stray section between U and W, that is W's
+HEADER, so X counts as taken in h_W + 1 at the latest and is in time with no cycle to
+spare. If X's L1A is acted on while the fetch runs, the scout hands X on only in the
+cycle after the wait ends, h_W + 2 at the latest, which is one cycle late for
+h_X = h_W + 5 when the copy bus takes its full eight cycles. That L1A comes 6 to 15
+cycles before X's HEADER, hence the sixteen cycles of the specification for a front
+end that sends stray sections.
+
+What the conditions leave out, and what the eight slots do about it:
+
+* Six events between two sections. W, the six and X fit in eight slots, and a HEADER
+  five cycles after X's would end X's wait while the closes in front still run
+  (Header check). Its event needs a slot of its own, and with its L1A at least six
+  cycles before that HEADER, its L0 comes before W's close, so the eight slots
+  exclude this ending. Without that condition they do not, because Return timing
+  lets a slot come back in the cycle in which its event is complete. With six
+  events, X's copy and the sections after it also lose the margin that the
+  induction uses, and we have not followed them further, so the specification keeps
+  the runs at five.
+* A run of five behind a five-word section that the next HEADER follows at once. It
+  is safe unless W's section closed in h_X + 1 (the closes then end in h_X + 6, after
+  the HEADER in h_X + 5 has ended the wait) or W was taken in h_W - 4, the latest
+  the induction allows (the scout then reaches X in h_W + 2, and its copy can come
+  one cycle late). When the lateness comes straight from a run in front of W or U,
+  the last events of that run, W, the five events and X do not fit in eight slots
+  with one trigger message a cycle. It can also come back through the copies, and
+  that the slots do not exclude. A section whose check is decided only in the cycle
+  after the next HEADER closes then, so the event two sections on is taken one cycle
+  later. Its copy then comes only in time for the check that pairs with the HEADER
+  after its own section, and that section closes late as well. With the copy bus at its
+  bound every time, one run of five behind a five-word section can therefore make a
+  later one lose a section. This is an open point, and the specification does not
+  promise it.
+* A HEADER sooner after its L1A than the bounds above, in the two cases described
+  above. Both are open points.
 
 Closes
 ~~~~~~

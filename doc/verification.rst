@@ -354,12 +354,20 @@ What the model does not predict:
   order of timeout entries that depends on such a slot (see Timeout entries).
 * Page numbers and banks, which are not visible at the ports. The RTL assertions on
   line FIFO overflow and page ownership cover them in every top-level test.
-* A short section right behind a run of events outside the link's mask, or a header
-  ahead by one soon after the check that opens the section before it, which the link
-  may give up while a copy is still missing (Header check). The model keeps the
-  section, so the tests that send such runs give the section in front of a run
-  enough payload words for the copies to arrive. A header ahead by one soon after a
-  close is decided from the stray counter, as described under Top-level tests.
+* A header ahead by one that the link may give up while its copy is still missing
+  (Header check). Soon after the close that made its event the one after the
+  expected event, the outcome is decided from the stray counter, as described under
+  Top-level tests. A header ahead by one into an event that the link closes without a
+  section can also be given up while the copy fetched for it is on its way, and so
+  can a header ahead by one whose copy arrives in the cycle of its first waiting
+  check or that comes right behind a stray header whose check fetched a copy.
+  Outside the window of the first case the model does not predict these, and it
+  closes the expected event MISSING.
+* A section lost outside the conditions of the promise for short sections (Header
+  check): a run of five events outside the mask behind a five-word section that the
+  next HEADER follows at once, or a HEADER less than six cycles (sixteen with stray
+  sections) after its L1A. The model keeps every such section, so a test that goes
+  there relies on the copy bus being faster than its bound.
 
 Top-level tests
 ---------------
@@ -611,19 +619,22 @@ The timing and the points settled in the specification are tested here:
 Open cases and copy timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The specification (Header check) leaves one case of the header check open: a
-header ahead by one whose HEADER comes within three cycles of the close that made
-its event the next one, and whose wait ends before the ninth cycle after it, can be
-given up as stray. The reference model takes such a header as matched for the time
-being and keeps enough of the link's state to undo it. Once the link is quiet, the
-test reads the link's stray counter, and if it shows the header given up, the model
-undoes what the match did (closes, stored words, page claims, counts and queue) and
-replays the later words with the header given up. A count that fits neither outcome
-fails the test. The undo is refused, and the test fails, if an event it would touch
-has already been read out or more than 64 words have passed, so the tests that open
-this case hold their L2 accepts until the counter is read. Each close carries the
-close cycle that the specification lists for its kind, and the waiting check counts
-its words as the specification does, END words included.
+The specification (Header check) leaves two cases of the header check open. In the
+first, a header ahead by one whose HEADER comes within three cycles of the close
+that made its event the next one, and whose wait ends before the ninth cycle after
+it, can be given up as stray. The second, a header ahead by one into an event that
+the link closes without a section, given up before the copy fetched for it arrives,
+is not modelled (see Scoreboard). The reference model takes a header of the first
+case as matched for the time being and keeps enough of the link's state to undo it.
+Once the link is quiet, the test reads the link's stray counter, and if it shows the
+header given up, the model undoes what the match did (closes, stored words, page
+claims, counts and queue) and replays the later words with the header given up. A
+count that fits neither outcome fails the test. The undo is refused, and the test
+fails, if an event it would touch has already been read out or more than 64 words
+have passed, so the tests that open this case hold their L2 accepts until the
+counter is read. Each close carries the close cycle that the specification lists for
+its kind, and the waiting check counts its words as the specification does, END
+words included.
 ``top_copy_ahead_window_1`` and ``_2`` send 24 such headers each, with links at five
 queue positions closing in one cycle, and a few just outside the window (cover
 points ``ahead_by_one_open``, ``ahead_by_one_header_after_window``,
@@ -656,11 +667,14 @@ three tests now check these cases:
   word in d + 8 goes to the section. The header is not given up, and the section
   opens with its four words and UNEXP_CTRL, TRUNCATED at two words or with five
   words (``top_check_deadline_eighth``, ``top_check_give_up_eighth``). The check in
-  d + 2, in the gap, still waits, because the close in d + 1 asks for the copy of a
-  new event after the expected one and the word of d + 1 is not checked with it.
-  The model keeps a waiting check for exactly one cycle after such a close, when
-  the header does not match the new expected event, and takes the copy as there
-  in the next cycle.
+  d + 2, in the gap, still waits. The close in d + 1 shifts the link's entries, and
+  the link takes event 2, now the event after the expected one, into its second
+  entry in that cycle and asks for its copy from d + 2, so the word of d + 1 is not
+  checked with it. The model keeps a waiting check for exactly one cycle after such
+  a close, when the header does not match the new expected event, and takes the
+  copy as there in the next cycle. In these rounds the check waits from d + 3 on
+  for the closes in front anyway, so the copy's real arrival does not change the
+  outcome.
 * A header in D, the first cycle after a link reset during which seven events
   reached their deadlines, waits from D + 3 to D + 7 while the closes held by the
   reset are made in D + 1 to D + 7. A fifth payload word in D + 7 is stored with the
