@@ -434,15 +434,6 @@ sections behind events outside the mask below):
   check, so its wait can end before the copy is there. The header is then given up
   as stray and the expected event stays expected. The specification states the
   condition (Header check).
-* The second copy's loaded bit is cleared whenever a fetch starts or ends, also when
-  the fetched event is the entry's own. A copy that arrives in the very cycle of the
-  first check that waits for it is therefore lost and asked for again, and after any
-  fetch the entry asks for its own event anew. This widens the first point: a header
-  ahead by one can be given up when its HEADER comes up to six cycles after the
-  close, or up to three cycles after the end of a stray header's fetch. Keeping the
-  bit when ``second_pos`` equals the event after the expected one would remove both
-  widenings. The specification states the condition as the design stands (Header
-  check).
 * Closes are returned within the bounds of the specification (Return timing), 48
   cycles after the closing word, which a waiting check does not change.
 

@@ -281,15 +281,11 @@ A header that is not of the expected event needs the copy of the event after the
 expected one. If the link does not close that event without a section, the link has
 taken it into its second place under the rules above, at the latest in the cycle of
 the close that made it the event after the expected one, so every word from the
-ninth cycle after that close is checked with its copy. There are two exceptions. If
-the copy arrives in the very cycle of the first check that waits for it, the link
-asks for it again, and every word from the ninth cycle after that check is checked
-with it. After a wait in which the second place fetched a copy for an earlier header
-(see below), every word from the ninth cycle after the check that ended that wait is
-checked with it. If the word that ends the wait arrives before the copy, the header
+ninth cycle after that close is checked with its copy. After a wait in which the
+second place fetched a copy for an earlier header (see below), every word from the
+ninth cycle after the check that ended that wait is checked with it instead. If the word that ends the wait arrives before the copy, the header
 can be given up as stray. This can happen only when its HEADER arrives no later than
-the third cycle after that close or after the end of such a fetch, or no later than
-the sixth cycle after the close when the copy arrives with its first check.
+the third cycle after that close or after the end of such a fetch.
 
 If the link closes the event after the expected one without a section, it holds no
 copy of that event. The second place then fetches it for this check, from the first

@@ -294,6 +294,7 @@ own layout budget, and `make mutants` has not run over every row of this RTL.
 | issue | reason |
 | --- | --- |
 | A link can give up as stray a header ahead by one (its expected event was skipped by the front end) before the copy of the event after the expected one is there: within three cycles of the close that made that event the next one, and, when the link closes that event without a section, before the ninth cycle after the check that fetches its copy (`doc/interface.rst`, Header check). The expected event then stays expected. | The two copies of a link hold the expected event and the next event that the link compares a header with, so the copy of an event outside the mask is fetched only when a header is found not of the expected event. A front end that follows the protocol never meets this case, because its sections carry the expected event. `top_ahead_masked_given_up` and the link tests `link_rx_ahead_skip_fetch*` test both outcomes. |
+| The promise that a front end sending its sections in order never loses one to a waiting header holds under the conditions of `doc/interface.rst` (Header check): sections of at least five words ending with their END pair, at most five events outside the mask between two sections (at most four behind a five-word section that the next HEADER follows at once), and every HEADER at least six cycles after its L1A, or sixteen when the front end sends stray sections. Outside them a section can still be lost when the copy bus takes its full eight cycles each time; `doc/design.rst` (Short sections behind events outside the mask) gives the argument and the open points, among them a run of five behind a five-word section that a late close earlier in the stream can make lose a section. | Two copies a link and a copy bus of one position a cycle leave no cycle to spare in these cases. The top-level and link tests with short sections (`top_copy_masked_short*`, `link_rx_behind_masked_short`, `link_rx_behind_masked_late_*`) pass except `link_rx_behind_masked_late_4` (row below); the reference model does not predict a section lost this way. |
 | A link can lose a section whose header follows the L1A of its event at once: the header is given up as stray and the event closes MISSING. This happens when the link takes the event as its second copy in the cycle in which the copy bus brings the copy of its window, so the copy on the accept bus is missed and comes on the copy bus up to nine cycles later, and the word that ends the header's wait comes first. The link test `link_rx_behind_masked_late_4` (copy bus at its limit) fails this way, and is listed in `dv/known_issues.list`. | A link loads one copy a cycle through one aligner. Loading both would take a second aligner and a second input multiplexer for each copy, about 1,000 um2 a link by estimate, more than the area margin of `make synth`. |
 | `top_check_deadline_eighth`, `top_check_give_up_eighth` and `top_check_link_reset_closes` fail (listed in `dv/known_issues.list`). The header that waits for seven events closing at their deadlines in front of it is given up as stray, where the model opens it, and its section is lost. | The link takes the header's event into its copies only when the second of those events closes, one close before its own turn, so its copy comes after the check that the model expects to open the section. The earlier design fetched it sooner, because the controller sent the event two positions past a link's window while that window closed without a section. The model takes the copy as there. A front end that sends its sections is not affected, because its events do not reach their deadlines. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
