@@ -67,22 +67,19 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 120 minutes on a two-core machine.
 
 The figures below come from `.ci/run` on a fresh clone of this revision with an empty
-HOME, on the eight cores of the build machine while four unit layouts, a `make synth`
-and a `make budget` ran beside it, before the last commits (a cover-point waiver, the
-port table, the timing scripts of the layout and documents). That run failed
-`make coverage` on one cover point, `ahead_by_one_given_up`, which the copy window of
-the links leaves unreached (Known issues); every test passed, and every other target
-passed. With the waiver of the last commits, `dv/coverage.sh -r` on the data of that
-run passes. The full run was not repeated.
+HOME, on the eight cores of the build machine while two unit layouts, a `make budget`
+and a `make sta` ran beside it, before the last commits (documents, the port table and
+the control unit's insertion delay in `syn/pnr.mk`, none of which CI reads). Every
+target passed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 38 s | 0.2 core-minutes |
-| `make coverage` | 63.1 minutes | 48.2 core-minutes (299 tests, two of them XFAIL) |
+| `make lint` | 6 s | 0.1 core-minutes |
+| `make coverage` | 22.7 minutes | 45.9 core-minutes (315 tests, six of them XFAIL) |
 | `make elab` | 5 s | 0.1 core-minutes |
-| `make formal` | 1.4 minutes | 1.6 core-minutes |
-| `make mutants-ci` | 15.5 minutes | 32.9 core-minutes (41 rows) |
-| total | 80.7 minutes | 83.0 core-minutes (the rows are rounded) |
+| `make formal` | 3.2 minutes | 3.5 core-minutes |
+| `make mutants-ci` | 15.6 minutes | 33.6 core-minutes (42 rows) |
+| total | 41.8 minutes | 83.2 core-minutes (the rows are rounded) |
 
 That is under the limit of 100 core-minutes. The CPU time depends on the load of the
 machine, and the wall time here comes from the layouts beside it.
@@ -94,7 +91,7 @@ from being copied. Every testbench compiles on two jobs, because Verilator split
 C++ into as many groups as it has jobs, and the `tb_top` coverage build took 14.3
 core-minutes in four groups against 11.0 in two.
 
-CI runs every fourth row of the mutant table (41 of 164) and `make mutants` runs all
+CI runs every fourth row of the mutant table (42 of 168) and `make mutants` runs all
 of them. The CI share (`mut/run.sh -e 4 -p`) takes the eqy proofs of rows
 marked `equivalent (proved)` as given (M123 in this share), and it takes its waived row
 M119 as given and reports it as not run, since a waived row runs every test of its
@@ -171,9 +168,9 @@ The figures are of this revision unless a row says otherwise.
 | the same, reference model on the same trigger sequence | within 1 point of the measurement | 6.01 % (two independent stages: 3.51 %) | `make test` (`top_target_dead_time`) |
 | standard-cell area against SRAM macro area | below 40 % | 39.9 % (1.865 mm2 of cells, 4.677 mm2 of macros, 18,530 flops) | `make synth` |
 | worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints | `make sta` |
-| RTL lines hit over every passing test | at least 90 % | 96.9 % (2,655 of 2,740) over 297 passing tests, with the failing tests of `dv/known_issues.list` left out | `make coverage` |
-| cover points of the test plan hit | all | 227 of 228, and `ahead_by_one_given_up` waived (Known issues) | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | the CI share of 41 rows: 38 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run. `make mutants` over all 164 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
+| RTL lines hit over every passing test | at least 90 % | 97.2 % (2,673 of 2,751) over 309 passing tests, with the failing tests of `dv/known_issues.list` left out | `make coverage` |
+| cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
+| mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 39 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run; the new rows M193 to M196 of the copy entries were killed in a run of their own. `make mutants` over all 168 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
 | layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | ten of eleven sign off; `tev_mem_arb` misses (Layout) | `make pnr` |
@@ -281,7 +278,7 @@ own layout budget, and `make mutants` has not run over every row of this RTL.
 | --- | --- |
 | every feature of the requirements | built |
 | no known data corruption or hang | not met: a section whose header follows its L1A at once can be lost when the copy bus brings another copy of the link in the cycle of the accept, a section behind events that close at their deadlines can be lost when the check's limits end its wait before its copy comes, and `top_admit_recovery` reports fragments missing after a builder reset at the highest admission rate (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | `.ci/run` took 83.0 core-minutes and failed only on the cover point that the last commits waive, with every test passing (Build and test); two top-level tests fail as known issues |
+| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passed in 83.2 core-minutes (Build and test); six tests fail as known issues |
 | `make synth` under 40 % with every register stage in | met: 39.9 % |
 | every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes, and the four new rows of the copy entries (M193 to M196) and the realigned M165 were killed in a run of their own; `make mutants` over all 168 rows has not run on this RTL |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
@@ -299,7 +296,7 @@ own layout budget, and `make mutants` has not run over every row of this RTL.
 | `top_check_deadline_eighth`, `top_check_give_up_eighth` and `top_check_link_reset_closes` fail (listed in `dv/known_issues.list`). The header that waits for seven events closing at their deadlines in front of it is given up as stray, where the model opens it, and its section is lost. | The link takes the header's event into its copies only when the second of those events closes, one close before its own turn, so its copy comes after the check that the model expects to open the section. The earlier design fetched it sooner, because the controller sent the event two positions past a link's window while that window closed without a section. The model takes the copy as there. A front end that sends its sections is not affected, because its events do not reach their deadlines. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
-| The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. A check that waits for the closes in front keeps waiting for one cycle after a close that asks for the copy of a new event after the expected one, unless the header matches the new expected event, and the model takes that copy as there from the second cycle after the close. | The specification bounds the copy wait only by the ninth cycle after the close, and every test that meets it passed. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
+| The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. The model takes every copy that a waiting check reads as there, except for the headers ahead by one that it holds open. | The specification bounds the copy wait by the ninth cycle after the link takes the event (Header check), and the tests that meet it pass except those listed here. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
 | The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
 | A builder reset cuts a readout whose first word the readout interface has taken by A + 1 and sends a later one whole (`doc/interface.rst`, Builder reset). The ports show that take directly only on an idle stream with `rdo_ready` high and `pause` low, where the first word is presented in A + 2 at the latest. | `top_cut_first_word` and `top_cut_last_word` sweep the access cycle around the first and the last word of a fragment with the stream ready. Under backpressure the scoreboard accepts a cut of the fragment that the stream or `pause` holds in those cycles, and no test sweeps that case. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
