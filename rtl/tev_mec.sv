@@ -282,8 +282,10 @@ module tev_mec #(
   // EXPECTED EVENTS
   // The links select their slot and its state from the queue and per-slot vectors
   // themselves. Each cycle two events go out for the links to copy: the next event
-  // in rotation that a link asks for, and the event of an L1 accept, which a link at
-  // the tail needs at once. The accept never takes the rotation's cycle, so an
+  // in rotation that a link asks for, and the last event in the queue, which a link at
+  // the tail needs at once. The last event stays out until the next accept, so a link
+  // that loads a copy from the rotation in the cycle after an accept takes the
+  // accepted one a cycle later. The accept never takes the rotation's cycle, so an
   // asked-for index waits behind at most NumSlots - 1 others. The event on the bus
   // is not asked for again.
   typedef logic [NumSlots-1:0] onehot_t;
@@ -299,9 +301,10 @@ module tev_mec #(
   logic     load_valid;
   evt_cnt_t load_evt;
   bc_cnt_t  load_bc;
-  logic     accept_valid;  // the event of the L1 accept one cycle ago, at tail - 1
+  logic     accept_valid;  // the event of the last L1 accept, at tail - 1
   evt_cnt_t accept_evt;
   bc_cnt_t  accept_bc;
+  ptr_t     live;  // first acquiring event before its link deadline, or the tail
 
   // Every link asks for at most two queued positions.
   always_comb begin
@@ -362,7 +365,7 @@ module tev_mec #(
     end else begin
       load_valid   <= pick != '0;
       load_pos     <= next_load_pos;
-      accept_valid <= l1_accept;
+      accept_valid <= accept_valid || l1_accept;
       if (pick != '0) begin
         rotation <= pick_index + 1'b1;
       end
@@ -384,10 +387,29 @@ module tev_mec #(
       new_evt = new_evt | (slot_evt[s] & {$bits(evt_cnt_t) {accept_slot[s]}});
       new_bc  = new_bc | (slot_bc[s] & {$bits(bc_cnt_t) {accept_slot[s]}});
     end
-    load_evt   <= evt;
-    load_bc    <= bc;
-    accept_evt <= new_evt;
-    accept_bc  <= new_bc;
+    load_evt <= evt;
+    load_bc  <= bc;
+    if (l1_accept) begin
+      accept_evt <= new_evt;
+      accept_bc  <= new_bc;
+    end
+  end
+
+  // Link deadlines pass in queue order, so every acquiring event in front of live is
+  // past its deadline and every link closes it without a section.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    live  = tail;
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      index_t index;
+      index = head[IndexWidth-1:0] + index_t'(i);
+      if (!found && ptr_t'(i) < ptr_t'(tail - head) && state[queue[index]] == SLOT_ACQUIRE &&
+          !link_late[queue[index]]) begin
+        found = 1'b1;
+        live  = head + ptr_t'(i);
+      end
+    end
   end
 
   always_comb begin
@@ -401,6 +423,7 @@ module tev_mec #(
       link_exp[l].accept_valid = accept_valid;
       link_exp[l].accept_evt   = accept_evt;
       link_exp[l].accept_bc    = accept_bc;
+      link_exp[l].live         = queue_pos_t'(live);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         link_exp[l].slots[s]     = slot_t'(queue[s]);
         link_exp[l].enabled[s]   = link_mask[s][l];
@@ -566,7 +589,8 @@ module tev_mec #(
                    load_bc == slot_bc[queue[load_index]])
   else $error("tev_mec: event on the bus differs from its slot");
 
-  assert property (accept_valid |-> accept_evt == slot_evt[queue[index_t'(tail - 1'b1)]] &&
+  assert property (accept_valid && count != '0 |->
+                   accept_evt == slot_evt[queue[index_t'(tail - 1'b1)]] &&
                    accept_bc == slot_bc[queue[index_t'(tail - 1'b1)]])
   else $error("tev_mec: accepted event on the bus differs from the tail's slot");
 

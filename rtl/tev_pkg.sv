@@ -208,8 +208,8 @@ package tev_pkg;
   // Every link keeps its own queue position and copies of two events: its window, the
   // first event from the expected one that it will compare a header with, and the next
   // such event. The MEC drives the queue and the per-slot state from flops, and two
-  // events a cycle for the links to copy: one that a link asks for, and the event of
-  // the L1 accept of the cycle before, the last one in the queue.
+  // events a cycle for the links to copy: one that a link asks for, and the last event
+  // in the queue, from the cycle after its L1 accept until the next accept.
   localparam int unsigned QueuePosWidth = SlotWidth + 1;
 
   typedef logic [QueuePosWidth-1:0] queue_pos_t;
@@ -224,9 +224,10 @@ package tev_pkg;
     queue_pos_t                         load_pos;      // queue position of the event below
     evt_cnt_t                           load_evt;
     bc_cnt_t                            load_bc;       // trigger bunch counter
-    logic                               accept_valid;  // event at tail - 1, just accepted
+    logic                               accept_valid;  // event at tail - 1, the last accepted
     evt_cnt_t                           accept_evt;
     bc_cnt_t                            accept_bc;
+    queue_pos_t                         live;          // first queued event before its deadline
   } link_exp_t;
 
   // Link to MEC, from flops of the link: the copies that the link asks for

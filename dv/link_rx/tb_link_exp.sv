@@ -23,6 +23,7 @@ module tb_link_exp #(
   bit bus_valid;
   int unsigned bus_event;
   bit accept_valid;
+  bit accept_new;  // the event on the accept bus entered the queue in the cycle before
   int unsigned accept_event;
   int unsigned asked_age[int unsigned];  // cycles each asked-for event has waited
 
@@ -45,10 +46,15 @@ module tb_link_exp #(
     exp.accept_valid = accept_valid;
     exp.accept_evt   = ev_evt[accept_event];
     exp.accept_bc    = ev_bc[accept_event];
+    exp.live         = exp.tail;
+    for (int unsigned index = ev_queued; index > ev_advanced; index--) begin
+      if (!ev_timed_out[index-1]) exp.live = tev_pkg::queue_pos_t'((index - 1) % PosCount);
+    end
   end
 
   // COPY BUS
-  // The event that enters the queue goes out in the next cycle beside the bus. On
+  // The event that enters the queue goes out in the next cycle beside the bus and
+  // stays there until the next event enters. On
   // the bus an event a link asks for goes out, unless the bus serves other links in
   // that cycle. Every asked-for event goes out within bus_busy_run + 1 cycles of
   // being asked for, as the controller's rotation sends every index within
@@ -90,6 +96,7 @@ module tb_link_exp #(
       bus_valid    <= 0;
       bus_event    <= 0;
       accept_valid <= 0;
+      accept_new   <= 0;
       accept_event <= 0;
       asked_age.delete();
       for (int unsigned link = 0; link < NumLinks; link++) begin
@@ -151,17 +158,18 @@ module tb_link_exp #(
           oldest = index;
       end
 
-      accept_valid <= 1'b0;
+      accept_new <= 1'b0;
       if (found && ev_queued < ev_total && ev_queued < ev_release) begin
         ev_slot[ev_queued] <= free_slot;
         slot_busy[free_slot] <= 1'b1;
         ev_queued <= ev_queued + 1;
         accept_valid <= 1'b1;
+        accept_new   <= 1'b1;
         accept_event <= ev_queued;
       end
       if (bus_busy_percent != 0 &&
           (wants.size() == 0 || ages[wants[oldest]] + wants.size() <= bus_busy_run) &&
-          !(bus_valid && accept_valid && accept_event == bus_event + 1) && rng(
+          !(bus_valid && accept_new && accept_event == bus_event + 1) && rng(
               StreamExp
           ) % 100 < bus_busy_percent) begin
         // another link's event, or none

@@ -169,6 +169,13 @@ package tb_link_rx_pkg;
     return 0;
   endfunction
 
+  // The last queued event stays on the accept bus, so its copy loads in the cycle in
+  // which the link starts to fetch it, one cycle before the copy bus could bring it.
+  function automatic int unsigned fetch_cycles_of(int unsigned index);
+    if (index + 1 == ev_queued) return 2;
+    return fetch_cycles();
+  endfunction
+
   function automatic void model_reset_state();
     m_state   = MOut;
     m_storing = 1'b0;
@@ -317,7 +324,7 @@ package tb_link_rx_pkg;
         model_events[tev_pkg::LINK_EV_STRAY]++;
         m_state         = MOut;
         m_fetch         = 1'b1;
-        m_fetch_due     = m_cycle + m_fetch_from + fetch_cycles();
+        m_fetch_due     = m_cycle + m_fetch_from + fetch_cycles_of(index + 1);
         m_fetch_counted = 0;
         m_fetch_stored  = 0;
         m_fetch_ends    = 0;
