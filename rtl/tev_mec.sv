@@ -302,8 +302,19 @@ module tev_mec #(
   evt_cnt_t load_evt;
   bc_cnt_t  load_bc;
   logic     accept_valid;  // the event of the last L1 accept, at tail - 1
+  logic     accept_new;  // that accept was acted on in the cycle before
+  index_t   displaced;
+  logic     resend;
   evt_cnt_t accept_evt;
   bc_cnt_t  accept_bc;
+
+  typedef struct packed {
+    evt_cnt_t evt;
+    bc_cnt_t  bc;
+  } accepted_t;
+
+  accepted_t accept_next;
+  accepted_t accepted;
   ptr_t     live;  // first acquiring event before its link deadline, or the tail
 
   // Every link asks for at most two queued positions.
@@ -323,6 +334,12 @@ module tev_mec #(
 
   assign on_bus = load_valid ? onehot_t'(1) << load_pos[IndexWidth-1:0] : '0;
 
+  // The event that a new accept replaced on the accept bus goes out next if a link
+  // still asks for it, because a link misses it when the copy bus brings the link
+  // another copy in its only cycle there. The rotation point stays.
+  assign displaced = index_t'(tail[IndexWidth-1:0] - index_t'(2));
+  assign resend    = accept_new && wanted[displaced] && !on_bus[displaced];
+
   // first wanted index at or after the rotation point
   always_comb begin
     onehot_t candidates;
@@ -330,7 +347,11 @@ module tev_mec #(
     candidates = wanted & ~on_bus;
     pick       = '0;
     pick_index = '0;
-    found      = 1'b0;
+    found      = resend;
+    if (resend) begin
+      pick[displaced] = 1'b1;
+      pick_index      = displaced;
+    end
     for (int unsigned i = 0; i < NumSlots; i++) begin
       index_t index;
       index = rotation + index_t'(i);
@@ -362,11 +383,13 @@ module tev_mec #(
       load_pos     <= '0;
       rotation     <= '0;
       accept_valid <= 1'b0;
+      accept_new   <= 1'b0;
     end else begin
       load_valid   <= pick != '0;
       load_pos     <= next_load_pos;
       accept_valid <= accept_valid || l1_accept;
-      if (pick != '0) begin
+      accept_new   <= l1_accept;
+      if (pick != '0 && !resend) begin
         rotation <= pick_index + 1'b1;
       end
     end
@@ -375,40 +398,43 @@ module tev_mec #(
   always_ff @(posedge clk) begin
     evt_cnt_t evt;
     bc_cnt_t  bc;
-    evt_cnt_t new_evt;
-    bc_cnt_t  new_bc;
-    evt     = '0;
-    bc      = '0;
-    new_evt = '0;
-    new_bc  = '0;
+    evt = '0;
+    bc  = '0;
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      evt     = evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_load_slot[s]}});
-      bc      = bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_load_slot[s]}});
-      new_evt = new_evt | (slot_evt[s] & {$bits(evt_cnt_t) {accept_slot[s]}});
-      new_bc  = new_bc | (slot_bc[s] & {$bits(bc_cnt_t) {accept_slot[s]}});
+      evt = evt | (slot_evt[s] & {$bits(evt_cnt_t) {next_load_slot[s]}});
+      bc  = bc | (slot_bc[s] & {$bits(bc_cnt_t) {next_load_slot[s]}});
     end
     load_evt <= evt;
     load_bc  <= bc;
-    if (l1_accept) begin
-      accept_evt <= new_evt;
-      accept_bc  <= new_bc;
+  end
+
+  always_comb begin
+    accept_next = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      accept_next.evt = accept_next.evt | (slot_evt[s] & {$bits(evt_cnt_t) {accept_slot[s]}});
+      accept_next.bc  = accept_next.bc | (slot_bc[s] & {$bits(bc_cnt_t) {accept_slot[s]}});
     end
   end
 
-  // Link deadlines pass in queue order, so every acquiring event in front of live is
-  // past its deadline and every link closes it without a section.
+  tev_gated_reg #(
+      .data_t(accepted_t)
+  ) u_accepted (
+      .clk   (clk),
+      .enable(l1_accept),
+      .d     (accept_next),
+      .q     (accepted)
+  );
+
+  assign accept_evt = accepted.evt;
+  assign accept_bc  = accepted.bc;
+
+  // The queue holds the events that every link has closed in front of those that some
+  // link has not, and link deadlines pass in queue order, so the events in front of
+  // live are counted.
   always_comb begin
-    logic found;
-    found = 1'b0;
-    live  = tail;
-    for (int unsigned i = 0; i < NumSlots; i++) begin
-      index_t index;
-      index = head[IndexWidth-1:0] + index_t'(i);
-      if (!found && ptr_t'(i) < ptr_t'(tail - head) && state[queue[index]] == SLOT_ACQUIRE &&
-          !link_late[queue[index]]) begin
-        found = 1'b1;
-        live  = head + ptr_t'(i);
-      end
+    live = head;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      live = live + ptr_t'(state[s] == SLOT_STORED || (state[s] == SLOT_ACQUIRE && link_late[s]));
     end
   end
 
@@ -562,25 +588,50 @@ module tev_mec #(
 
   // The event on the bus is that of a queued position, and a position a link asks
   // for is picked within NumSlots cycles, because the rotation passes at most
-  // NumSlots - 1 other indices first.
+  // NumSlots - 1 other indices first, and one more for each resend meanwhile.
   localparam int unsigned LoadWaitBound = NumSlots;
 
   index_t load_index;
   int unsigned want_wait[NumSlots];
+  int unsigned want_resends[NumSlots];
 
   assign load_index = load_pos[IndexWidth-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned i = 0; i < NumSlots; i++) begin
-        want_wait[i] <= 0;
+        want_wait[i]    <= 0;
+        want_resends[i] <= 0;
       end
     end else begin
       for (int unsigned i = 0; i < NumSlots; i++) begin
         want_wait[i] <= (wanted[i] && !on_bus[i]) ? want_wait[i] + 1 : 0;
+        want_resends[i] <= (wanted[i] && !on_bus[i]) ?
+            want_resends[i] + int'(resend && displaced != index_t'(i)) : 0;
       end
     end
   end
+
+  // live is the first acquiring event before its link deadline, as the links assume
+  ptr_t live_found;
+
+  always_comb begin
+    logic found;
+    found      = 1'b0;
+    live_found = tail;
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      index_t index;
+      index = head[IndexWidth-1:0] + index_t'(i);
+      if (!found && ptr_t'(i) < count && state[queue[index]] == SLOT_ACQUIRE &&
+          !link_late[queue[index]]) begin
+        found      = 1'b1;
+        live_found = head + ptr_t'(i);
+      end
+    end
+  end
+
+  assert property (live == live_found)
+  else $error("tev_mec: events before their link deadline in front of closed or overdue ones");
 
   assert property (load_valid |-> load_pos - head < count)
   else $error("tev_mec: event on the bus is not queued");
@@ -595,7 +646,7 @@ module tev_mec #(
   else $error("tev_mec: accepted event on the bus differs from the tail's slot");
 
   for (genvar i = 0; i < NumSlots; i++) begin : gen_wait_checks
-    assert property (want_wait[i] <= LoadWaitBound)
+    assert property (want_wait[i] <= LoadWaitBound + want_resends[i])
     else $error("tev_mec: queue index %0d asked for %0d cycles", i, want_wait[i]);
   end
 

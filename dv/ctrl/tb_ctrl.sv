@@ -321,18 +321,18 @@ module tb_ctrl;
 
         // BOTH BUSES
         // A link that takes its expected event from the bus in the cycle in which the
-        // accepted event goes out misses the accepted one. The rotation then stands
-        // at the accepted event, which the link asks for as its next one, so that
-        // event must come on the bus in the next cycle (Trapani-EVB design notes,
-        // Expected events). For a link already one event behind the tail at the
-        // accept, that is also the bound of the interface specification (Header
-        // check), words from the second cycle after the accept.
+        // accepted event goes out misses the accepted one. The accepted event stays
+        // on the accept bus until the next accept, and an accept that replaces it
+        // while a link asks for it sends it on the copy bus in the next cycle, so the
+        // link has it in the next cycle either way (interface specification, Header
+        // check).
         due_pos = accept_copy_pos[l];
         if (due_pos >= 0) begin
           bit in_view;
           bit present;
           in_view = (due_pos - link_at[l] + PosCount) % PosCount < 2;
-          present = copy_loaded[l][due_pos%2] || (bus_use && int'(link_exp[l].load_pos) == due_pos);
+          present = copy_loaded[l][due_pos%2] || (bus_use && int'(link_exp[l].load_pos) == due_pos) ||
+              (!bus_use && accept_use && accept_pos == due_pos);
           if (in_view && copy_needed(l, due_pos % 2)) begin
             accept_copies_due++;
             if (!present) begin

@@ -61,8 +61,9 @@ module tb_link_exp #(
   // NumSlots cycles, so the bus serves others only while each asked-for event has
   // that much slack after the ones asked for before it. The oldest is sent first.
   // The bus also serves the link at once after the bus and the accepted event
-  // brought it two events, as the rotation then stands at the second one. An event
-  // on the bus is not asked for in that cycle.
+  // brought it two events, as the rotation then stands at the second one, and when a
+  // new accept replaces an event that the link still asks for. An event on the bus
+  // is not asked for in that cycle.
   function automatic bit closes_at_once(int unsigned index);
     return index < ev_queued && (!ev_enabled[index] || ev_timed_out[index]);
   endfunction
@@ -167,7 +168,12 @@ module tb_link_exp #(
         accept_new   <= 1'b1;
         accept_event <= ev_queued;
       end
-      if (bus_busy_percent != 0 &&
+      if (accept_new && accept_event > 0 && (accept_event - 1) inside {wants}) begin
+        // the event that the new accept replaced, still asked for, goes out first
+        bus_valid <= 1'b1;
+        bus_event <= accept_event - 1;
+        ages.delete(accept_event - 1);
+      end else if (bus_busy_percent != 0 &&
           (wants.size() == 0 || ages[wants[oldest]] + wants.size() <= bus_busy_run) &&
           !(bus_valid && accept_new && accept_event == bus_event + 1) && rng(
               StreamExp
