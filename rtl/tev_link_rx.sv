@@ -117,6 +117,9 @@ module tev_link_rx #(
   ptr_t                                scout_step;
   ptr_t                                scout_next;
   ptr_t                                live_at;
+  logic                                live_queued;  // live is at or after the expected event
+  logic                                win_dead;  // the window's event is past its deadline
+  logic                                second_dead;
   logic                                shift_fill;  // the scout's event takes the freed copy
   logic                                bus_third;
   logic                                accept_third;
@@ -170,8 +173,12 @@ module tev_link_rx #(
   assign scout_found   = scout_queued && !slot_skip[scout_slot];
   assign scout_step    = scout + 1'b1;
   assign live_at       = ptr_t'(exp.live);
-  assign scout_next    = (live_at - at <= ptr_t'(exp.tail) - at &&
-                          live_at - at > scout_step - at) ? live_at : scout_step;
+  assign live_queued   = live_at - at <= ptr_t'(exp.tail) - at;
+  assign scout_next    = (live_queued && live_at - at > scout_step - at) ? live_at : scout_step;
+
+  // An entry in front of live closes without a section and needs no copy.
+  assign win_dead      = live_queued && win_pos - at < live_at - at;
+  assign second_dead   = live_queued && second_target - at < live_at - at;
 
   // A second entry that fetches the event after the expected one takes the scout's
   // event only if that is the same event.
@@ -179,8 +186,8 @@ module tev_link_rx #(
   assign fill_second   = scout_found && win_held && !second_held && !(ahead_q && scout != next_at);
 
   // SOURCE
-  assign want_window   = !win_loaded && (win_held || fill_window);
-  assign want_second   = !second_loaded && (second_used || fill_second);
+  assign want_window   = !win_loaded && (win_held ? !win_dead : fill_window);
+  assign want_second   = !second_loaded && (second_used ? !second_dead : fill_second);
   assign window_match  = win_held ? win_pos : scout;
   assign second_match  = second_used ? second_target : scout;
   assign bus_at        = ptr_t'(exp.load_pos);
@@ -301,9 +308,9 @@ module tev_link_rx #(
   always_comb begin
     pos           = '0;
     pos.pos       = tev_pkg::queue_pos_t'(win_pos);
-    pos.need_exp  = win_held && !win_loaded;
+    pos.need_exp  = win_held && !win_loaded && !win_dead;
     pos.next_pos  = tev_pkg::queue_pos_t'(second_target);
-    pos.need_next = second_used && !second_loaded;
+    pos.need_next = second_used && !second_loaded && !second_dead;
   end
 
   // PARSER
