@@ -357,8 +357,9 @@ check drops them (they never left the assembly register, so no page was taken) a
 reports the header and its words as stray. The section before closes in the cycle
 of the HEADER or the one after it, so with six events in front the check waits for at
 most five cycles and holds at most four words, and no word limit ends it. The next
-HEADER can, behind a five-word section, which is why the specification bounds the
-runs of events outside the mask in front of a section (Header check). The parser
+HEADER can, behind a five-word section, so a front end that sends nothing for six
+events outside the mask between two such sections loses the second one (Header
+check). The parser
 pays out counts that arrive together over the following cycles.
 
 Events that close at once need no copy, so the check compares the header only with
@@ -400,29 +401,32 @@ them, is gone. The copy bus takes the first asked-for queue index at or after a
 rotating pointer, leaving out the index it already carries.
 
 The event of an L1 accept does not use the copy bus. It goes out in the cycle after
-the accept on lines of its own (the accept bus, 36 flops in ``tev_mec``), at queue
-position tail - 1, for the links whose scout waits at the tail. A link still loads
-one copy a cycle through its one aligner: the event on the copy bus if an entry wants
-it, else the accepted event. Both can be of use only when the scout hands the
-accepted event to a free entry in the cycle in which the window's copy arrives on the
-copy bus. The accepted event then misses the accept bus, and the link asks for it on
-the copy bus from the next cycle, as for any event that it takes in that cycle.
+the accept on lines of its own (the accept bus, a gated register of 36 bits in
+``tev_mec``), at queue position tail - 1, and stays there until the next accept, so a
+link takes it whenever its scout reaches it while it is the last event in the queue.
+A link loads one copy a cycle through its one aligner: the event on the copy bus if an
+entry wants it, else the accepted event. The accepted event loses that cycle only
+when the copy bus brings the link its other copy, and the link then loads it in the
+next cycle. If an accept replaces it in that cycle, the controller resends it: in
+the cycle after an accept, the event at tail - 2 goes out on the copy bus ahead of
+the rotation if a link asks for it, and the rotation point stays.
 
 Wait bound. No accept takes a cycle of the copy bus, so an asked-for index waits
-only behind other asked-for indices. Every pick moves the pointer past the picked
-index, so the indices between the pointer and a waiting index are passed in order,
-each once, and there are at most seven of them. An index is therefore picked at the
-latest in the eighth cycle in which it is asked for, goes out in the next cycle and
-is in the copy at the end of that cycle. An event that a link takes in cycle t shows
-in its request from t + 1, whichever entry takes it, so its copy can be read from
-t + 10 at the latest and serves every word from t + 9. An event accepted in cycle a
-(the cycle in which the accept is acted on) that a link takes from the accept bus can
-be read from a + 2.
-``tev_mec`` asserts the eight cycles for every index, and the control-path testbench
-checks each modelled link's wait against the same bound, ``NumSlots`` cycles.
+only behind other asked-for indices and resends. Every rotation pick moves the
+pointer past the picked index, so the indices between the pointer and a waiting index
+are passed in order, each once, and there are at most seven of them. An index is
+therefore picked at the latest in the eighth cycle in which it is asked for, one cycle
+later for each resend meanwhile, goes out in the next cycle and is in the copy at the
+end of that cycle. An event that a link takes in cycle t shows in its request from
+t + 1, whichever entry takes it, so its copy serves every word from t + 9, plus one
+cycle for each resend. An event that a link takes from the accept bus in cycle t serves
+every word from t, from t + 1 when the copy bus brought the other copy in t, and from
+t + 2 when an accept also replaced it in t, because the resend then goes out in t + 2
+and no other copy of that link can take the aligner in that cycle.
+``tev_mec`` asserts the eight cycles plus the resends for every index, and the
+control-path testbench checks each modelled link's wait against the same bound.
 
-Four points remain, besides those of the promise for short sections (see Short
-sections behind events outside the mask below):
+Three points remain:
 
 * A header ahead by one reads the copy of the event after the expected one. When it
   follows at once the close that made that event the next one, it is checked in
@@ -558,10 +562,23 @@ and the per-slot bits at its position, and stops at the next event that the link
 compare a header with. It hands that event to the first free entry. When the window's
 event closes, the entries shift, the second entry becomes the window, and the scout
 hands its event to the freed entry in that same cycle, so the next section's event is
-asked for while the section before it is still arriving. An entry that the scout fills
-in the cycle of a shift loads from the next cycle on, so no load depends on a close in
-the same cycle. A copy stays only while its entry keeps the position it was loaded
-for, and the second copy is also dropped when a fetch starts or ends (below).
+asked for while the section before it is still arriving. In the cycle of a shift the
+freed copy loads the scout's event from either bus if it is there and the new window
+does not load its own copy in that cycle. This is the only load that depends on the
+close of the same cycle (the parser's ``adv``), and it does not feed ``cur.ready``,
+so there is no loop through the check of a closing section. A copy stays only while
+its entry keeps the position it was loaded for, and the second copy is also dropped
+when a fetch starts or ends (below).
+
+Link deadlines pass in queue order, because every event gets the same
+``LINK_TIMEOUT`` at its L1A, and the controller sends ``live``, the first queued event
+that is still acquiring and before its deadline (``tev_mec`` counts the events in
+front of it, and asserts the count against a search of the queue). The scout jumps to
+``live`` when it is ahead of it, so a run of deadlines does not hold back the next
+event that the link compares a header with by one cycle per event. An entry whose
+event lies in front of ``live`` closes without a section, and the link asks for no
+copy of it, so the copy bus and the link's aligner are not spent on such events
+while they close one a cycle.
 
 A header that is not of the window's event is compared with the event after the
 expected one. Whenever the check waits for that copy, the parser's ``next_wait``
@@ -585,94 +602,54 @@ of the earlier window (the next section's copy k + 9 cycles, and at least eleven
 after the check that opened the section before, with k events in between), and
 every other round takes the longest run they allow.
 
-Short sections behind events outside the mask
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Short sections
+~~~~~~~~~~~~~~
 
-The specification promises that a front end loses no section to a waiting header
-check under three conditions (Header check). Here is the argument. We follow one link
-whose front end sends a section for every event of its mask in queue order, each of
-at least five words and ended by its END pair, with well-formed headers and no link
-reset. Let W and X be the events of two sections that follow each other in its
-stream, h_W and h_X the cycles of their HEADERs, U the event of the section before W,
-and k the number of events between W and X that the link closes without a section.
-The condition on the runs is k <= 5 and k < h_X - h_W.
+The specification promises that a front end that sends a section for every
+L1-accepted event in queue order, stray ones for events outside the mask included,
+loses no section to a waiting header check, however short the sections and however
+soon after their L1A they start (Header check). Here is the argument. We follow one
+link whose front end does this, with sections of at least five words that end with
+their END pair, well-formed headers and no link reset. Let U, W and X be three events
+of the link's mask that follow each other in the link's order of events it compares
+a header with, and h_U, h_W and h_X the cycles of their HEADERs.
 
 * The wait of X's check cannot be ended before h_X + 5. The earliest word that ends
-  it is the next HEADER behind a section of five words. A fifth payload word comes
-  in h_X + 7 at the earliest and an eighth counted word in h_X + 10. Since W's
-  section has five words or more, this is the tenth word after W's HEADER or later.
-  The check made in h_X + 6 is the last one that must decide.
-* W's section closes in the cycle after its second END, which is h_X at the latest,
-  or, if its check still waits then, in the cycle in which the check opens it. That
-  is h_X + 1 at the latest, because the check made in h_X + 1 already pairs with X's
-  HEADER. The same holds for U with h_W.
-* The k events close one a cycle after W (Header check, close cycles), so X is the
-  expected event from c_W + k + 1, with c_W the close of W. The closes are in time
-  if c_W + k <= h_X + 5.
-* X is taken at the latest in the shift at U's close (h_W + 1 at the latest), in
-  which W becomes the window and the scout hands its event to the freed entry,
-  provided the scout stands on X by then. The scout walks one event a cycle from the
-  cycle after it hands W on, so it stands on X from t_W + k + 1, or from the cycle
-  after X's L1A is acted on if that is later.
-* A copy taken in t serves every word from t + 9, because it is asked for in t + 1,
-  picked behind at most seven other indices and loaded in the cycle after the pick.
-  X's copy is in time if t_X <= h_X - 4, and the shift at U's close is h_W + 1 <=
-  h_X - 4.
+  it is the next HEADER behind a section of five words, so the check made in
+  h_X + 6 is the last one that must decide, and it reads the copies with which the
+  word of h_X + 5 is checked.
+* The events between W and X close without a section. Each has a stray section of
+  five words or more, which comes after W's and before X's, so these events close
+  before X's HEADER, and X's check waits for no close in front.
+* X gets a place at the latest in the shift at U's close c_U, when W becomes the
+  window. U's section closes in the cycle after its second END, or in the cycle in
+  which its check opens it if that is later, so c_U <= h_U + 6 by the first point
+  for U. W's section follows U's, so h_X >= h_W + 5 >= h_U + 10, and c_U <= h_X - 4.
+* The scout reaches X one cycle after it hands W on for each of the j events between
+  W and X, and not before X is queued. W is handed on at the latest at the close
+  before U's, which is at h_W - 4 or earlier by the same argument one step back, and
+  h_X >= h_W + 5 (j + 1) because of the stray sections. So the scout reaches X by
+  h_X - 8 unless X is queued later, and X is taken at t_X <= h_X - 4 or in the cycle
+  in which the scout reaches it.
+* An event that the link takes while it is the last one on the accept bus serves every
+  word from two cycles later at most, and the scout, which keeps pace with the
+  accepts once it stands at the tail, takes a late X that way. Otherwise X's copy
+  serves every word from t_X + 9 <= h_X + 5.
 
-By induction over the sections, t_W <= h_W - 4, so the scout term is t_W + k + 1 <=
-h_X - 4 when k < h_X - h_W. W's copy then serves every word from h_W + 5, so W's
-check is decided by h_W + 6 as far as its copy goes, and its closes in front by
-c_U + k_W + 1 <= h_W + 6 (the step before). Hence c_W <= max(h_X, h_W + 6), and
-c_W + k <= h_X + 5 for k <= 5 and k < h_X - h_W. The induction starts at a section
-with nothing in front. For five-word sections that follow each other at once, k is
-at most four. A run of five needs one more cycle from W's HEADER to X's, a sixth word
-or an idle cycle.
+With the copy bus at its bound of eight cycles the last point holds with no cycle to
+spare, in the chain where every check is decided only in the cycle after the next
+HEADER and every copy comes at the bound. A resend in the fetch of such a chain puts
+the copy back by one cycle. This is an open point (see the README, Known issues).
 
-An event that the link takes from the accept bus has its copy at once, so a late L1A
-costs no copy time, and the scout is never behind an event accepted late, because
-L1As come one a cycle. The exception is the cycle in which the window's copy
-arrives on the copy bus. The accepted event then counts as taken in a + 1, with a the
-cycle in which the accept is acted on, and its copy is in time if its HEADER comes at
-least five cycles after a, six after the L1A.
-
-A stray header is compared with the window and then with the event after it. When
-that copy is missing, the second entry fetches it while the check waits and then
-asks for its own event again. The stray check's wait ends at the latest in the check
-that pairs with the next HEADER. For a stray section between U and W, that is W's
-HEADER, so X counts as taken in h_W + 1 at the latest and is in time with no cycle to
-spare. If X's L1A is acted on while the fetch runs, the scout hands X on only in the
-cycle after the wait ends, h_W + 2 at the latest, which is one cycle late for
-h_X = h_W + 5 when the copy bus takes its full eight cycles. That L1A comes 6 to 15
-cycles before X's HEADER, hence the sixteen cycles of the specification for a front
-end that sends stray sections.
-
-What the conditions leave out, and what the eight slots do about it:
-
-* Six events between two sections. W, the six and X fit in eight slots, and a HEADER
-  five cycles after X's would end X's wait while the closes in front still run
-  (Header check). Its event needs a slot of its own, and with its L1A at least six
-  cycles before that HEADER, its L0 comes before W's close, so the eight slots
-  exclude this ending. Without that condition they do not, because Return timing
-  lets a slot come back in the cycle in which its event is complete. With six
-  events, X's copy and the sections after it also lose the margin that the
-  induction uses, and we have not followed them further, so the specification keeps
-  the runs at five.
-* A run of five behind a five-word section that the next HEADER follows at once. It
-  is safe unless W's section closed in h_X + 1 (the closes then end in h_X + 6, after
-  the HEADER in h_X + 5 has ended the wait) or W was taken in h_W - 4, the latest
-  the induction allows (the scout then reaches X in h_W + 2, and its copy can come
-  one cycle late). When the lateness comes straight from a run in front of W or U,
-  the last events of that run, W, the five events and X do not fit in eight slots
-  with one trigger message a cycle. It can also come back through the copies, and
-  that the slots do not exclude. A section whose check is decided only in the cycle
-  after the next HEADER closes then, so the event two sections on is taken one cycle
-  later. Its copy then comes only in time for the check that pairs with the HEADER
-  after its own section, and that section closes late as well. With the copy bus at its
-  bound every time, one run of five behind a five-word section can therefore make a
-  later one lose a section. This is an open point, and the specification does not
-  promise it.
-* A HEADER sooner after its L1A than the bounds above, in the two cases described
-  above. Both are open points.
+A front end that sends nothing for the events outside the mask gets its copies in
+time by the same argument, with the scout now walking over the run of k such events
+between W and X. They close one a cycle behind W, so X's check waits until c_W + k
+and must be decided by h_X + 6. W closes at h_X at the latest when its section ends
+with its END pair and the next HEADER follows at once, so k <= 5 is in time. Eight
+slots allow k = 6 (W, six events and X), and then the next HEADER behind a five-word
+section ends X's wait before the last close in front, and X's section is lost (Header
+check). This is the close rate of one event a cycle, not a copy, and the README lists
+it under Known issues.
 
 Closes
 ~~~~~~

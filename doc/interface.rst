@@ -251,54 +251,63 @@ without a section, and the other place holds the next such event after the windo
 The window stays on the expected event until that event closes, also while its
 section is open, so the copy of the expected event is there for the whole section. A
 pointer runs ahead of the window, one event a cycle, past the events that the link
-closes without a section. The link *takes* the event that the pointer stands on as
-soon as one of the two places is free. This includes the cycle in which the window's
-event closes, in which the next event becomes the window and the pointer's event
-takes the freed place.
+closes without a section, and at once past every event in front of the first one in
+the queue that has not reached its link deadline. The link *takes* the event that the
+pointer stands on as soon as one of the two places is free. This includes the cycle
+in which the window's event closes, in which the next event becomes the window and
+the pointer's event takes the freed place.
+
+The controller sends the copies on two buses. The last L1-accepted event is on the
+accept bus from the cycle after its L1A is acted on until the cycle after the next
+L1A is acted on. An event that a link asks for goes out on the copy bus within eight
+cycles of the cycle after the link takes it. When an L1A replaces an event on the
+accept bus that a link still asks for, that event goes out on the copy bus in the
+cycle after, ahead of the others, so each such resend can put another event back by
+a cycle. A link asks for no copy of an event that is past its link deadline, and
+loads one copy a cycle, that of the copy bus first.
 
 The check also waits, under the rules above, while a copy that it compares with is
 still missing. The copy of an event that the link takes in cycle *t* is there for
-every word that arrives at the link in or after cycle *t + 9*. If the link takes an
-event in the cycle after its L1A is acted on, the copy is there for every word from
-the second cycle after that L1A, unless the link loads the copy of its window in that
-same cycle. The event then counts as taken in that cycle under the rule above.
+every word that arrives at the link in or after the cycle given here:
 
-A front end that sends one section for each L1-accepted event of the link's mask, in
-L1-accept order, never loses a section this way when:
+* *t*, if the event is on the accept bus in cycle *t*;
+* *t + 1* instead, if the copy bus brings the link its other copy in cycle *t*;
+* *t + 2* instead, if in addition an L1A acted on in cycle *t* replaces the event on
+  the accept bus;
+* *t + 9*, if the event is not on the accept bus in cycle *t*, one cycle later for
+  each resend of another event in between.
 
-* every section it sends has at least five words and ends with its END pair;
-* at most five events outside the mask lie between two of its sections, and fewer
-  than there are cycles from the HEADER of the section before them to the next
-  HEADER, so at most four behind a section of five words that the next HEADER
-  follows at once;
-* every HEADER comes at least six cycles after the L1A of its event, or at least
-  sixteen if the front end sends sections for events outside its mask.
-
-Sections may follow each other without a gap, and for an event outside the mask the
-front end may send a section (which is stray) or nothing.
+A front end that sends one section for each L1-accepted event, in L1-accept order,
+never loses a section this way, also when its sections are as short as five words,
+follow each other without a gap and start in the cycle after the L1A of their event.
+The section of an event outside the link's mask is stray but still counts for this.
+A front end that sends nothing for events outside the link's mask is also served
+with every copy in time, and is bounded only by the closes in front of a header
+(see above).
 
 A header that is not of the expected event needs the copy of the event after the
 expected one. If the link does not close that event without a section, the link has
 taken it into its second place under the rules above, at the latest in the cycle of
 the close that made it the event after the expected one, so every word from the
-ninth cycle after that close is checked with its copy. After a wait in which the
-second place fetched a copy for an earlier header (see below), every word from the
-ninth cycle after the check that ended that wait is checked with it instead. If the word that ends the wait arrives before the copy, the header
-can be given up as stray. This can happen only when its HEADER arrives no later than
-the third cycle after that close or after the end of such a fetch.
+ninth cycle after that close is checked with its copy, or earlier under the rules
+above. After a wait in which the second place fetched a copy for an earlier header
+(see below), every word from the ninth cycle after the check that ended that wait is
+checked with it instead. If the word that ends the wait arrives before the copy, the
+header can be given up as stray. This can happen only when its HEADER arrives no
+later than the third cycle after that close or after the end of such a fetch.
 
 If the link closes the event after the expected one without a section, it holds no
 copy of that event. The second place then fetches it for this check, from the first
 check that finds the header not of the expected event and for as long as the check
 waits, and fetches its own event again afterwards. Every word from the ninth cycle
-after that first check is checked with the copy, and on an idle copy bus the check
-made three cycles after the first one already has it. While it fetches, the link
-takes no other event into the second place. Afterwards the copy of its own event is
-there for every word from the ninth cycle after the check that ends the wait, and an
-event that the pointer stood on meanwhile counts as taken in the cycle after that
-check. If the word that ends the wait arrives earlier, the header can be given up as
-stray, and the expected event then stays expected. Otherwise the header is decided
-as above.
+after that first check is checked with the copy. On an idle copy bus the check made
+three cycles after the first one already has it, and the check made two cycles after
+it if the event is on the accept bus then. While it fetches, the link takes no other
+event into the second place. Afterwards the copy of its own event is there for every
+word from the ninth cycle after the check that ends the wait, and an event that the
+pointer stood on meanwhile counts as taken in the cycle after that check. If the word
+that ends the wait arrives earlier, the header can be given up as stray, and the
+expected event then stays expected. Otherwise the header is decided as above.
 
 When a header ahead by one is given up as stray for a missing copy, the expected
 event either stays expected or closes with MISSING in the cycle of that check.
@@ -1469,8 +1478,8 @@ Played sections
 The lane plays one section for every event that the link is expected to send. It
 starts a section when the link's expected event has the link in its mask, its link
 deadline has not passed, the lane has not yet played it and the receiver holds its
-copy of the event or loads it in that cycle, which it does from the cycle after it
-takes the event. The copy arrives within the bounds of Header check, so a played
+copy of the event or loads it in that cycle, which it can do from the cycle in which
+it takes the event. The copy arrives within the bounds of Header check, so a played
 section is never given up for a missing copy. An event that is
 already L2-rejected is still played, as a front end would send it, and the receiver
 consumes it as described under Reject. The lane plays one event at a time and starts the next
