@@ -219,19 +219,22 @@ module tb_ctrl;
   int chase_links;  // links below this close in joint bursts to a depth of their own
   int chase_wait;  // cycles before the next joint burst
   int chase_depth[NumLinks];  // events left queued when the burst of the link stops
+  int miss_links;  // links below this time their closes to miss a new accepted event
+  int miss_step[NumLinks];  // 1 in the cycle after a timed close, else 0
+  int miss_tries;  // closes timed to miss the next accepted event
+  bit accept_wanted;  // a link asks the trigger for an L1A in this cycle
+  longint accept_asked;  // cycle of the last such request
+  evt_cnt_t l1_pool[$];  // events waiting for their L1A, in L0 order
 
   // accepted events a link at the tail or one event behind it must hold in time
   typedef struct {
     int     seq;
     longint due;
     bit     behind;  // one event behind the tail, else at the tail
-    bit     both;    // the expected event came on the copy bus with the accepted one
   } accept_due_t;
 
   accept_due_t accept_due[NumLinks][$];
   int behind_accepts;  // accepts acted on with a link one event behind the tail
-  int behind_conflicts;  // of them, both buses usable after and the bound checked
-  int behind_conflicts_min;  // fewest such conflicts this test must reach
 
   function automatic bit view_valid(int l);
     return link_at[l] != int'(link_exp[l].tail);
@@ -293,7 +296,34 @@ module tb_ctrl;
   // A link that can load from the copy bus and the accept bus in one cycle
   cover property (@(posedge clk) disable iff (!rst_n) copy_conflict != '0);
 
+  // copy that each link loaded at the last edge, for the checks after it
+  int loaded_pos[NumLinks];  // -1 none
+  bit loaded_from_bus[NumLinks];
+  evt_cnt_t loaded_evt[NumLinks];
+  bc_cnt_t loaded_bc[NumLinks];
+
+  // values of the cycle before
+  bit prior_valid;
+  bit prior_accept_new;
+  int prior_accept_seq;
+  bit prior_model_accept;
+  evt_cnt_t prior_model_evt;
+  bc_cnt_t prior_model_bc;
+  logic prior_accept_valid;
+  evt_cnt_t prior_accept_evt;
+  bc_cnt_t prior_accept_bc;
+  int prior_bus_pos;  // -1 idle
+  bit replaced_valid;  // an accept replaced an event on the accept bus in the cycle before
+  int replaced_seq;
+  evt_cnt_t replaced_evt;
+  bc_cnt_t replaced_bc;
+  bit prior_asked[PosCount];
+  int prior_link_seq[NumLinks];
+  link_pos_t prior_link_pos[NumLinks];
+  bit prior_loaded[NumLinks][2];
+
   always @(posedge clk or negedge rst_n) begin
+    for (int l = 0; l < NumLinks; l++) loaded_pos[l] = -1;
     if (!rst_n) begin
       for (int l = 0; l < NumLinks; l++) begin
         accept_copy_pos[l] <= -1;
@@ -313,11 +343,6 @@ module tb_ctrl;
         accept_use = accept_usable(l);
         accept_pos = accept_position(l);
         if (copy_conflict[l]) copy_conflicts++;
-        foreach (accept_due[l][i]) begin
-          if (accept_due[l][i].seq % PosCount == accept_pos && copy_conflict[l]) begin
-            accept_due[l][i].both = 1;
-          end
-        end
 
         // BOTH BUSES
         // A link that takes its expected event from the bus in the cycle in which the
@@ -357,6 +382,12 @@ module tb_ctrl;
             copy_evt[l][j] <= link_exp[l].accept_evt;
             copy_bc[l][j]  <= link_exp[l].accept_bc;
           end
+          if (load) begin
+            loaded_pos[l] = bus_use ? int'(link_exp[l].load_pos) : accept_pos;
+            loaded_from_bus[l] = bus_use;
+            loaded_evt[l] = bus_use ? link_exp[l].load_evt : link_exp[l].accept_evt;
+            loaded_bc[l] = bus_use ? link_exp[l].load_bc : link_exp[l].accept_bc;
+          end
           copy_loaded[l][j] <= (copy_loaded[l][j] || load) && !(link_adv[l] && link_at[l] % 2 == j);
           if (copy_needed(l, j) && !copy_loaded[l][j] && !load) begin
             copy_wait[l][j] <= copy_wait[l][j] + 1;
@@ -370,7 +401,8 @@ module tb_ctrl;
         end
         if (link_adv[l]) link_at[l] <= (link_at[l] + 1) % PosCount;
       end
-      if (link_exp[0].accept_valid) begin
+      // first cycle of a new accepted event, as found after the edge before
+      if (prior_valid && prior_accept_new) begin
         bit waiting;
         waiting = 0;
         for (int l = 0; l < NumLinks; l++) begin
@@ -397,20 +429,18 @@ module tb_ctrl;
         while (accept_due[l].size() > 0 && accept_due[l][0].due <= cycle) begin
           accept_due_t entry;
           int ahead;
-          entry = accept_due[l].pop_front();
-          ahead = entry.seq - u_model.link_seq[l];
-          if (ahead >= 0 && ahead < 2 && copy_needed(l, entry.seq % 2)) begin
-            if (entry.behind && entry.both) behind_conflicts++;
-            if (!copy_loaded[l][entry.seq%2]) begin
-              fail($sformatf(
-                   "cycle %0d: link %0d, %s at the accept, has no copy of accepted event %0d%s",
-                   cycle,
-                   l,
-                   entry.behind ? "one event behind the tail" : "at the tail",
-                   entry.seq,
-                   entry.both ? " after it loaded its expected event from the copy bus" : ""
-                   ));
-            end
+          bit missing;
+          entry   = accept_due[l].pop_front();
+          ahead   = entry.seq - u_model.link_seq[l];
+          missing = copy_needed(l, entry.seq % 2) && !copy_loaded[l][entry.seq%2];
+          if (ahead >= 0 && ahead < 2 && missing) begin
+            fail($sformatf(
+                 "cycle %0d: link %0d, %s at the accept, has no copy of accepted event %0d",
+                 cycle,
+                 l,
+                 entry.behind ? "one event behind the tail" : "at the tail",
+                 entry.seq
+                 ));
           end
         end
 
@@ -421,13 +451,346 @@ module tb_ctrl;
           entry.seq = u_model.last_accept_seq;
           entry.due = cycle + 2;
           entry.behind = u_model.last_accept_seq - at == 1;
-          entry.both = 0;
           accept_due[l].push_back(entry);
           if (entry.behind) behind_accepts++;
         end
       end
     end
   end
+
+  // ACCEPT BUS, RESEND, LIVE AND COPY BUS BOUND
+  // Checked just after every edge, for the cycle that the edge starts, against the
+  // model. A check that spans two cycles keeps the values of the cycle before.
+  typedef enum int {
+    CoverAcceptNew,   // a new accepted event on the accept bus
+    CoverAcceptLeft,  // the accept bus held after its event left the queue
+    CoverResend,      // a resend due and seen
+    CoverLiveAhead,   // live ahead of the queue head
+    CoverLiveLate,    // live past an event still acquiring after its deadline
+    CoverWaitLong,    // an asked-for position sent after half the rotation or more
+    CoverWaitResend,  // one sent after a resend of another position meanwhile
+    CoverMissHeld,    // a new accepted event missed for the copy bus, no accept next
+    CoverMissResend,  // the same with the next accept at once
+    NumCovers
+  } cover_e;
+
+  int cover_count[NumCovers];
+  int cover_min  [NumCovers];  // fewest hits this test must reach
+
+  function automatic string cover_name(cover_e item);
+    case (item)
+      CoverAcceptNew: return "new accepts";
+      CoverAcceptLeft: return "accepts held after their event left";
+      CoverResend: return "resends";
+      CoverLiveAhead: return "live ahead of the head";
+      CoverLiveLate: return "live past a late event";
+      CoverWaitLong: return "long copy waits";
+      CoverWaitResend: return "copy waits with a resend";
+      CoverMissHeld: return "accepts missed for the copy bus";
+      CoverMissResend: return "accepts missed for the copy bus before the next";
+      default: return "?";
+    endcase
+  endfunction
+
+  // new accepted event that a link missed for the copy bus
+  int miss_seq[NumLinks];  // -1 none
+  evt_cnt_t miss_evt[NumLinks];
+  bc_cnt_t miss_bc[NumLinks];
+  bit miss_next[NumLinks];  // the next accept followed at once
+  int miss_wait[NumLinks];  // cycles left to load it
+  int miss_from_accept;  // of the misses, loaded from the held accept bus
+  int miss_from_resend;  // loaded in the cycle of the resend
+
+  int request_wait[PosCount];  // cycles the position has been asked for
+  int request_resends[PosCount];  // resends of other positions meanwhile
+  int request_wait_max;
+
+  function automatic bit link_asks(link_pos_t want, int pos);
+    return (want.need_exp && int'(want.pos) == pos) || (want.need_next && int'(want.next_pos) == pos);
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    if (!rst_n || !models_on) begin
+      prior_valid = 0;
+      replaced_valid = 0;
+      for (int l = 0; l < NumLinks; l++) miss_seq[l] = -1;
+      for (int p = 0; p < PosCount; p++) begin
+        request_wait[p] = 0;
+        request_resends[p] = 0;
+      end
+    end else begin
+      link_exp_t bus;
+      bit accept_new;
+      int resend_pos;
+      bit asked[PosCount];
+      bus = link_exp[0];
+      accept_new = u_model.last_accept_seq >= 0;
+      resend_pos = -1;
+
+      // SAME FOR EVERY LINK
+      for (int l = 1; l < NumLinks; l++) begin
+        if (link_exp[l].tail != bus.tail || link_exp[l].live != bus.live ||
+            link_exp[l].load_valid != bus.load_valid ||
+            (bus.load_valid && (link_exp[l].load_pos != bus.load_pos ||
+                                link_exp[l].load_evt != bus.load_evt ||
+                                link_exp[l].load_bc != bus.load_bc)) ||
+            link_exp[l].accept_valid != bus.accept_valid ||
+            (bus.accept_valid && (link_exp[l].accept_evt != bus.accept_evt ||
+                                  link_exp[l].accept_bc != bus.accept_bc))) begin
+          fail($sformatf("cycle %0d: buses of link %0d differ from those of link 0", cycle, l));
+        end
+      end
+
+      // ACCEPT BUS
+      compare("tail", 256'(bus.tail), 256'(u_model.tail_seq % PosCount));
+      compare("accept_valid", 256'(bus.accept_valid), 256'(u_model.accept_valid));
+      if (u_model.accept_valid) begin
+        compare("accept_evt", 256'(bus.accept_evt), 256'(u_model.accept_evt));
+        compare("accept_bc", 256'(bus.accept_bc), 256'(u_model.accept_bc));
+      end
+      if (prior_valid && !accept_new && (bus.accept_valid != prior_accept_valid ||
+                                         (bus.accept_valid && (bus.accept_evt != prior_accept_evt ||
+                                                               bus.accept_bc != prior_accept_bc)))) begin
+        fail($sformatf(
+             "cycle %0d: accept bus changed from %0h/%0h to %0h/%0h without an L1A acted on",
+             cycle,
+             prior_accept_evt,
+             prior_accept_bc,
+             bus.accept_evt,
+             bus.accept_bc
+             ));
+      end
+      if (accept_new) cover_count[CoverAcceptNew]++;
+      if (u_model.accept_left) cover_count[CoverAcceptLeft]++;
+
+      // RESEND
+      // The event that an accept replaced on the accept bus in the cycle before goes
+      // out on the copy bus now if a link asked for it then and the copy bus did not
+      // carry it.
+      if (prior_valid && replaced_valid) begin
+        int pos;
+        pos = replaced_seq % PosCount;
+        if (prior_asked[pos] && prior_bus_pos != pos) begin
+          cover_count[CoverResend]++;
+          if (!bus.load_valid || int'(bus.load_pos) != pos || bus.load_evt != replaced_evt ||
+              bus.load_bc != replaced_bc) begin
+            fail($sformatf(
+                 "cycle %0d: event %0h/%0h at position %0d replaced on the accept bus while a link asked for it, copy bus %0s %0d %0h/%0h",
+                 cycle,
+                 replaced_evt,
+                 replaced_bc,
+                 pos,
+                 bus.load_valid ? "at" : "idle, last",
+                 bus.load_pos,
+                 bus.load_evt,
+                 bus.load_bc
+                 ));
+          end
+        end
+        if (prior_asked[pos] && bus.load_valid && int'(bus.load_pos) == pos) resend_pos = pos;
+      end
+      replaced_valid = accept_new && prior_valid && prior_model_accept;
+      replaced_seq = u_model.last_accept_seq - 1;
+      replaced_evt = prior_model_evt;
+      replaced_bc = prior_model_bc;
+
+      // LIVE
+      compare("live", 256'(bus.live), 256'(u_model.live_seq % PosCount));
+      if (u_model.live_seq > u_model.evq_first_seq) cover_count[CoverLiveAhead]++;
+      if (u_model.live_late > 0) cover_count[CoverLiveLate]++;
+
+      // COPY BUS BOUND
+      // Every asked-for position goes out within NumSlots cycles, plus one for every
+      // resend of another position in that time.
+      for (int p = 0; p < PosCount; p++) begin
+        asked[p] = 0;
+        for (int l = 0; l < NumLinks; l++) if (link_asks(link_pos[l], p)) asked[p] = 1;
+      end
+      for (int p = 0; p < PosCount; p++) begin
+        if (bus.load_valid && int'(bus.load_pos) == p) begin
+          if (request_wait[p] >= NumSlots / 2) cover_count[CoverWaitLong]++;
+          if (request_resends[p] > 0) cover_count[CoverWaitResend]++;
+          request_wait[p] = 0;
+          request_resends[p] = 0;
+        end else if (asked[p]) begin
+          request_wait[p]++;
+          if (resend_pos >= 0 && resend_pos != p) request_resends[p]++;
+          if (request_wait[p] > request_wait_max) request_wait_max = request_wait[p];
+          if (request_wait[p] > NumSlots + request_resends[p]) begin
+            fail($sformatf(
+                 "cycle %0d: position %0d asked for %0d cycles, %0d resends meanwhile, and not sent",
+                 cycle,
+                 p,
+                 request_wait[p],
+                 request_resends[p]
+                 ));
+          end
+        end else begin
+          request_wait[p] = 0;
+          request_resends[p] = 0;
+        end
+      end
+
+      // NEW ACCEPTED EVENT MISSED FOR THE COPY BUS
+      // A link that loads a copy from the copy bus in the first cycle of a new
+      // accepted event that it asks for loads that event in the next cycle from the
+      // held accept bus. When the next accept follows at once, the resend brings it
+      // in the cycle after that. The loads of the cycle before are known now, so
+      // such a miss is found one cycle late and its copy looked for in the same way.
+      for (int l = 0; l < NumLinks; l++) begin
+        int seq;
+        bit asks;
+        if (miss_seq[l] >= 0 && !(miss_seq[l] - prior_link_seq[l] inside {[0 : 1]})) begin
+          // closed without its copy
+          miss_seq[l] = -1;
+        end else if (miss_seq[l] >= 0) begin
+          bit had;
+          bit got;
+          had = prior_loaded[l][miss_seq[l]%2];
+          got = loaded_pos[l] == miss_seq[l] % PosCount;
+          miss_wait[l]--;
+          if (got && (loaded_evt[l] != miss_evt[l] || loaded_bc[l] != miss_bc[l])) begin
+            fail($sformatf(
+                 "cycle %0d: link %0d loaded %0h/%0h for accepted event %0h/%0h",
+                 cycle - 1,
+                 l,
+                 loaded_evt[l],
+                 loaded_bc[l],
+                 miss_evt[l],
+                 miss_bc[l]
+                 ));
+          end else if (got && miss_next[l] && !loaded_from_bus[l]) begin
+            fail($sformatf(
+                 "cycle %0d: link %0d loaded accepted event %0h from the accept bus after the next accept",
+                 cycle - 1,
+                 l,
+                 miss_evt[l]
+                 ));
+          end else if (had || got) begin
+            cover_count[miss_next[l]?CoverMissResend : CoverMissHeld]++;
+            if (got && !loaded_from_bus[l]) miss_from_accept++;
+            if (got && miss_wait[l] == 0 && miss_next[l]) miss_from_resend++;
+            miss_seq[l] = -1;
+          end else if (miss_wait[l] == 0) begin
+            fail($sformatf(
+                 "cycle %0d: link %0d has no copy of accepted event %0h at position %0d, which it missed for the copy bus%0s",
+                 cycle - 1,
+                 l,
+                 miss_evt[l],
+                 miss_seq[l] % PosCount,
+                 miss_next[l] ? " before the next accept" : ""
+                 ));
+          end
+        end
+
+        seq  = prior_accept_seq;
+        asks = link_asks(prior_link_pos[l], seq % PosCount);
+        if (prior_valid && prior_accept_new && seq - prior_link_seq[l] inside {[0 : 1]} && asks &&
+            loaded_pos[l] >= 0 && loaded_from_bus[l] && loaded_pos[l] != seq % PosCount) begin
+          miss_seq[l]  = seq;
+          miss_evt[l]  = prior_model_evt;
+          miss_bc[l]   = prior_model_bc;
+          miss_next[l] = accept_new;
+          miss_wait[l] = accept_new ? 2 : 1;
+        end
+      end
+
+      prior_valid = 1;
+      prior_accept_new = accept_new;
+      prior_accept_seq = u_model.last_accept_seq;
+      prior_model_accept = u_model.accept_valid;
+      prior_model_evt = u_model.accept_evt;
+      prior_model_bc = u_model.accept_bc;
+      prior_accept_valid = bus.accept_valid;
+      prior_accept_evt = bus.accept_evt;
+      prior_accept_bc = bus.accept_bc;
+      prior_bus_pos = bus.load_valid ? int'(bus.load_pos) : -1;
+      prior_asked = asked;
+      for (int l = 0; l < NumLinks; l++) begin
+        prior_link_seq[l] = u_model.link_seq[l];
+        prior_link_pos[l] = link_pos[l];
+        for (int j = 0; j < 2; j++) prior_loaded[l][j] = copy_loaded[l][j];
+      end
+    end
+  end
+
+  task automatic check_covers();
+    string text;
+    text = "";
+    for (int k = 0; k < NumCovers; k++) begin
+      text = {text, $sformatf("%s %0d, ", cover_name(cover_e'(k)), cover_count[k])};
+    end
+    $display("covers: %0slongest copy wait %0d", text, request_wait_max);
+    for (int k = 0; k < NumCovers; k++) begin
+      string name;
+      name = cover_name(cover_e'(k));
+      if (cover_count[k] < cover_min[k]) begin
+        fail($sformatf("%0s reached %0d times, %0d needed", name, cover_count[k], cover_min[k]));
+      end
+    end
+  endtask
+
+  // Index that the copy bus is expected to carry in the next cycle, the first one
+  // after its present index that a link asks for, -1 if it is idle. This is how
+  // the rotation is seen to go, and only the timing of the stimulus relies on it.
+  function automatic int rotation_guess();
+    if (!link_exp[0].load_valid) return -1;
+    for (int k = 1; k <= NumSlots; k++) begin
+      int index;
+      index = (int'(link_exp[0].load_pos) + k) % NumSlots;
+      for (int l = 0; l < NumLinks; l++) begin
+        if ((link_pos[l].need_exp && int'(link_pos[l].pos) % NumSlots == index) ||
+            (link_pos[l].need_next && int'(link_pos[l].next_pos) % NumSlots == index)) begin
+          return index;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
+  // MISS LINK
+  // The link stays three events behind the tail. When it lacks the copy of the event
+  // after its expected one and the copy bus is expected to bring that event next, it
+  // closes its expected event and asks for an L1A. In the next cycle the copy bus
+  // brings its new expected event while the accept bus holds the event after it, and
+  // the link loads the former and closes it at once. So in the cycle in which the L1A
+  // puts a new event on the accept bus, the link lacks both that event and its new
+  // expected one, which the copy bus is expected to bring. With that second close
+  // the link asks for a further L1A half the time, so that the next accept follows
+  // at once. Otherwise it closes events until three are left, or asks for an L1A.
+  function automatic void miss_close(int l);
+    int queued;
+    int next;
+    bit quiet;
+    bit timed;
+    queued = (int'(link_exp[l].tail) - link_at[l] + PosCount) % PosCount;
+    next   = (link_at[l] + 1) % PosCount;
+    quiet  = cycle - accept_asked > 2;
+    timed  = copy_conflict[l] && int'(link_exp[l].load_pos) == link_at[l];
+    if (miss_step[l] == 1) begin
+      miss_step[l] = 0;
+      if (timed && accept_position(l) == next) begin
+        close_expected(l);
+        miss_tries++;
+        if (chance(50) && l1_pool.size() > 0) begin
+          accept_wanted = 1;
+          accept_asked  = cycle;
+        end
+      end
+    end else if (queued > 3) begin
+      close_expected(l);
+    end else if (queued == 3 && !copy_loaded[l][next%2] && rotation_guess() == next % NumSlots &&
+                 quiet && l1_pool.size() > 0) begin
+      close_expected(l);
+      accept_wanted = 1;
+      accept_asked  = cycle;
+      miss_step[l]  = 1;
+    end else if ((queued < 3 || copy_loaded[l][next%2]) && quiet && l1_pool.size() > 0) begin
+      accept_wanted = 1;
+      accept_asked  = cycle;
+    end
+  endfunction
 
   // Closes the expected event of a link, with page use and close delay at random.
   function automatic void close_expected(int l);
@@ -449,6 +812,7 @@ module tb_ctrl;
       adv_wait[l]    = -1;
       burst_wait[l]  = -1;
       chase_depth[l] = -1;
+      miss_step[l]   = 0;
     end
     for (int s = 0; s < NumSlots; s++) slot_pages[s] = 0;
     jobs.delete();
@@ -478,6 +842,8 @@ module tb_ctrl;
     if (!rst_n) begin
       clear_models();
     end else if (models_on) begin
+      accept_wanted = 0;
+
       // links advance and queue their closes
       for (int l = 0; l < NumLinks; l++) begin
         if (l == dead_link) dead_adv_before = link_adv[l];
@@ -507,6 +873,8 @@ module tb_ctrl;
             if (u_model.exp_link[l].valid && u_model.exp_link[l].timed_out) dead_closes++;
             if (dead_adv_before) dead_in_row++;
           end
+        end else if (l < miss_links) begin
+          miss_close(l);
         end else if (l < chase_links) begin
           // Holds its place until the next joint burst, then closes one a cycle until
           // only its own depth of events is queued. The links stop at different depths,
@@ -950,6 +1318,9 @@ module tb_ctrl;
     burst_links = 0;
     chase_links = 0;
     chase_wait = 0;
+    miss_links = 0;
+    accept_wanted = 0;
+    accept_asked = 0;
     copy_wait_limit = NumSlots;
     copy_conflicts_min = 0;
     adv_period = -1;
@@ -1632,6 +2003,8 @@ module tb_ctrl;
   endtask
 
   task automatic test_random();
+    cover_min[CoverAcceptNew]  = 1;
+    cover_min[CoverAcceptLeft] = 1;
     randomize_config();
     ctl.halt_mask = 16'h0;
     ctl.halt_mask[VIOL_MISMATCH] = chance(50);
@@ -2005,6 +2378,8 @@ module tb_ctrl;
     fill();
     dead_link = 5;
     dead_closes = 0;
+    cover_min[CoverLiveAhead] = 1;
+    cover_min[CoverLiveLate] = 1;
     dead_in_row = 0;
     copy_wait_max = 0;
     for (int round = 0; round < 4; round++) begin
@@ -2080,7 +2455,6 @@ module tb_ctrl;
     accept_copies_due = 0;
     accepts_while_waiting = 0;
     behind_accepts = 0;
-    behind_conflicts = 0;
     pages_unused = 1;
     close_delay_max = 0;
     pop_pct = 100;
@@ -2092,6 +2466,9 @@ module tb_ctrl;
   task automatic test_copy_worst();
     copy_bus_setup();
     copy_conflicts_min = 20;
+    cover_min[CoverResend] = 1;
+    cover_min[CoverWaitLong] = 1;
+    cover_min[CoverWaitResend] = 1;
     adv_period = 5;
     for (int round = 0; round < 3; round++) begin
       plan_dense(evt_cnt_t'(round * 1000));
@@ -2111,8 +2488,8 @@ module tb_ctrl;
     burst_links = 0;
     end_round();
     $display(
-        "copy bus: wait at most %0d, %0d accepts while a link waited, %0d conflicts, %0d accepted events from the bus, %0d of them one event behind at the accept, %0d cycles",
-        copy_wait_max, accepts_while_waiting, copy_conflicts, accept_copies_due, behind_conflicts,
+        "copy bus: wait at most %0d, %0d accepts while a link waited, %0d conflicts, %0d accepted events from the bus, %0d accepts with a link one event behind, %0d cycles",
+        copy_wait_max, accepts_while_waiting, copy_conflicts, accept_copies_due, behind_accepts,
         cycle);
     if (accepts_while_waiting < 200) fail("too few accepts met a waiting link");
     if (copy_wait_max < NumSlots / 2) fail("the bus was never busy for long");
@@ -2127,12 +2504,13 @@ module tb_ctrl;
 
   // ACCEPT BEHIND A WAITING LINK
   // Six links close in joint bursts, each down to a depth of its own, while the others
-  // keep up with the trigger. A link that stops one event behind the tail often still
-  // waits for its expected event, so an accept can come while it waits and the copy
-  // bus can send that event in the cycle in which the accepted one goes out.
+  // keep up with the trigger, so that accepts come with links at the tail and one
+  // event behind it. Then four miss links (see MISS LINK) time their closes so that
+  // they load a copy from the copy bus in the first cycle of a new accepted event
+  // that they need. After half of these the next accept follows at once, so the
+  // accept bus no longer carries the missed event in the next cycle.
   task automatic test_copy_behind();
     copy_bus_setup();
-    behind_conflicts_min = 20;
     adv_period = 2;
     for (int round = 0; round < 3; round++) begin
       chase_links = 6;
@@ -2142,16 +2520,60 @@ module tb_ctrl;
       chase_links = 0;
       end_round();
     end
-    $display(
-        "accepts behind a link: %0d, %0d with its expected event on the copy bus after, wait at most %0d, %0d conflicts, %0d cycles",
-        behind_accepts, behind_conflicts, copy_wait_max, copy_conflicts, cycle);
-    if (behind_conflicts < behind_conflicts_min) begin
-      fail($sformatf(
-           "%0d accepts found a link one event behind the tail with its expected event on the copy bus after, %0d needed",
-           behind_conflicts,
-           behind_conflicts_min
-           ));
+
+    ctl.l1_win_min = 0;
+    ctl.l1_win_max = 300;
+    ctl.l2_win_min = 0;
+    adv_period = -1;
+    adv_delay_max = 3;
+    miss_tries = 0;
+    miss_from_accept = 0;
+    miss_from_resend = 0;
+    cover_min[CoverMissHeld] = 20;
+    cover_min[CoverMissResend] = 20;
+    for (int round = 0; round < 3; round++) begin
+      miss_links = 4;
+      run_on_demand(300, evt_cnt_t'(4000 + round * 1000), cycle + 200000);
+      end_round();
     end
+    $display(
+        "accepts behind a link: %0d, wait at most %0d, %0d conflicts, %0d timed closes, %0d and %0d missed accepts, %0d of them loaded from the accept bus and %0d from the resend, %0d cycles",
+        behind_accepts, copy_wait_max, copy_conflicts, miss_tries, cover_count[CoverMissHeld],
+        cover_count[CoverMissResend], miss_from_accept, miss_from_resend, cycle);
+  endtask
+
+  // L0s as slots allow, and an L1A for the oldest waiting event whenever a link asks
+  // for one. The L2A follows a few cycles after its L1A. The links stop timing their
+  // closes after the last L0, and the waiting events get their L1As then.
+  task automatic run_on_demand(input int events, input evt_cnt_t first, input longint stop_cycle);
+    evt_cnt_t next;
+    int       left;
+    evt_cnt_t l2_evt[$];
+    longint   l2_due[$];
+    next = first;
+    left = events;
+    l1_pool.delete();
+    while ((left > 0 || l1_pool.size() > 0 || l2_evt.size() > 0) && cycle < stop_cycle) begin
+      if (left == 0) miss_links = 0;
+      if ((accept_wanted || miss_links == 0) && l1_pool.size() > 0) begin
+        evt_cnt_t evt;
+        evt = l1_pool.pop_front();
+        send(TRIG_L1A, evt);
+        l2_evt.push_back(evt);
+        l2_due.push_back(cycle + 6);
+      end else if (l2_evt.size() > 0 && l2_due[0] <= cycle) begin
+        send(TRIG_L2A, l2_evt.pop_front());
+        void'(l2_due.pop_front());
+      end else if (left > 0 && l1_pool.size() < 2 && int'(free_slots) > 2) begin
+        send(TRIG_L0, next);
+        if (trig_wr_valid && trig_wr.rec.evt == next) l1_pool.push_back(next);
+        next++;
+        left--;
+      end else begin
+        idle(1);
+      end
+    end
+    if (cycle >= stop_cycle) fail("on-demand trigger not finished");
   endtask
 
   initial begin
@@ -2162,6 +2584,11 @@ module tb_ctrl;
     models_on = 1'b0;
     set_defaults();
     clear_models();
+    for (int k = 0; k < NumCovers; k++) begin
+      cover_count[k] = 0;
+      cover_min[k]   = 0;
+    end
+    request_wait_max = 0;
     reset_block();
     fill();
     case (test)
@@ -2189,6 +2616,7 @@ module tb_ctrl;
       "link_timeout_zero": test_link_timeout_zero();
       default: fail($sformatf("unknown test %s", test));
     endcase
+    check_covers();
     finish_test();
   end
 

@@ -122,6 +122,19 @@ module tb_ctrl_model #(
   int last_l0_slot;
   int last_accept_seq;  // queue sequence number of last cycle's L1 accept, -1 none
 
+  // last accepted event, kept from its accept to the next one
+  bit accept_valid;
+  int accept_slot;
+  evt_cnt_t accept_evt;
+  bc_cnt_t accept_bc;
+  bit accept_left;  // its event has left the queue and its slot is free or taken again
+
+  // queue sequence numbers of the tail and of the first event still acquiring
+  // before its link deadline (the tail if none)
+  int tail_seq;
+  int live_seq;
+  int live_late;  // events in front of it still acquiring, past their deadline
+
   function automatic int link_claim(int l);
     int cap;
     cap = int'(ctl.cap[l]);
@@ -212,6 +225,11 @@ module tb_ctrl_model #(
     last_l0_taken = 0;
     last_l0_slot = 0;
     last_accept_seq = -1;
+    accept_valid = 0;
+    accept_slot = 0;
+    accept_evt = '0;
+    accept_bc = '0;
+    accept_left = 0;
     derive_outputs();
   endtask
 
@@ -233,6 +251,16 @@ module tb_ctrl_model #(
       if (slot[s].state != FREE) exp_run_idle = 0;
     end
     count = evq.size();
+    tail_seq = evq_first_seq + count;
+    live_seq = tail_seq;
+    for (int i = count - 1; i >= 0; i--) begin
+      if (slot[evq[i]].state == ACQUIRE && !slot[evq[i]].link_late) live_seq = evq_first_seq + i;
+    end
+    live_late = 0;
+    for (int i = 0; i < live_seq - evq_first_seq; i++) begin
+      if (slot[evq[i]].state == ACQUIRE) live_late++;
+    end
+    accept_left = accept_valid && slot[accept_slot].state inside {FREE, WAIT_L1};
     for (int l = 0; l < NumLinks; l++) begin
       int idx;
       idx = link_seq[l] - evq_first_seq;
@@ -535,6 +563,10 @@ module tb_ctrl_model #(
       slot[l1a_slot].link_late = ctl.link_timeout == 0;
       slot[l1a_slot].status[TSTAT_L1_WINDOW] = l1_win;
       evq.push_back(l1a_slot);
+      accept_valid = 1;
+      accept_slot = l1a_slot;
+      accept_evt = slot[l1a_slot].evt;
+      accept_bc = slot[l1a_slot].bc;
     end
     foreach (l2_dec[i]) begin
       slot[l2_dec[i]].decided  = 1;
