@@ -82,12 +82,13 @@ module tev_link_rx #(
   // event again afterwards.
   // One copy loads a cycle, from the asked-for event if this link can use it and else
   // from the last accepted one, so one aligner serves both. The last accepted event
-  // stays on its bus until the next accept, so a copy that the asked-for one displaces
-  // loads in a later cycle. In the cycle of a shift the freed copy loads the scout's
-  // event. Only that load depends on the close, so the window's copy, which the check
-  // of a closing section uses, does not.
-  // The scout also jumps over the events in front of the first one before its link
-  // deadline, which all close without a section, so a run of deadlines in front of the
+  // stays on its bus until the next accept, and the controller resends it if an
+  // accept replaces it while it is asked for, so a copy that the asked-for one
+  // displaces loads in a later cycle. Loads do not depend on a close in the same
+  // cycle, so an entry that the scout fills in the cycle of a shift loads from the
+  // next cycle on, from either bus.
+  // Link deadlines pass in queue order, so a scout that stands on an event past its
+  // deadline jumps to the first one before it, and a run of deadlines in front of the
   // next section does not hold its copy back.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
@@ -114,18 +115,7 @@ module tev_link_rx #(
   logic                                scout_queued;
   tev_pkg::slot_t                      scout_slot;
   logic                                scout_found;  // the scout stands on an event to hand on
-  ptr_t                                scout_step;
   ptr_t                                scout_next;
-  ptr_t                                live_at;
-  logic                                live_queued;  // live is at or after the expected event
-  logic                                win_dead;  // the window's event is past its deadline
-  logic                                second_dead;
-  logic                                shift_fill;  // the scout's event takes the freed copy
-  logic                                bus_third;
-  logic                                accept_third;
-  logic                                load_third;
-  logic                                accept_use;
-  logic                                source_bus;
   logic                                at_window;  // the window is the expected event
   logic                                shift;  // the window's event closes
   logic                                second_used;  // the second entry has a target
@@ -171,14 +161,7 @@ module tev_link_rx #(
   assign scout_queued  = scout - at < ptr_t'(exp.tail) - at;
   assign scout_slot    = tev_pkg::slot_t'(exp.slots[scout[IndexWidth-1:0]]);
   assign scout_found   = scout_queued && !slot_skip[scout_slot];
-  assign scout_step    = scout + 1'b1;
-  assign live_at       = ptr_t'(exp.live);
-  assign live_queued   = live_at - at <= ptr_t'(exp.tail) - at;
-  assign scout_next    = (live_queued && live_at - at > scout_step - at) ? live_at : scout_step;
-
-  // An entry in front of live closes without a section and needs no copy.
-  assign win_dead      = live_queued && win_pos - at < live_at - at;
-  assign second_dead   = live_queued && second_target - at < live_at - at;
+  assign scout_next    = exp.timed_out[scout_slot] ? ptr_t'(exp.live) : scout + 1'b1;
 
   // A second entry that fetches the event after the expected one takes the scout's
   // event only if that is the same event.
@@ -186,8 +169,8 @@ module tev_link_rx #(
   assign fill_second   = scout_found && win_held && !second_held && !(ahead_q && scout != next_at);
 
   // SOURCE
-  assign want_window   = !win_loaded && (win_held ? !win_dead : fill_window);
-  assign want_second   = !second_loaded && (second_used ? !second_dead : fill_second);
+  assign want_window   = !win_loaded && (win_held || fill_window);
+  assign want_second   = !second_loaded && (second_used || fill_second);
   assign window_match  = win_held ? win_pos : scout;
   assign second_match  = second_used ? second_target : scout;
   assign bus_at        = ptr_t'(exp.load_pos);
@@ -197,22 +180,14 @@ module tev_link_rx #(
   assign accept_window = exp.accept_valid && want_window && accept_at == window_match;
   assign accept_second = exp.accept_valid && want_second && accept_at == second_match;
   assign bus_use       = bus_window || bus_second;
-  assign accept_use    = !bus_use && (accept_window || accept_second);
   assign load_window   = bus_window || (!bus_use && accept_window);
   assign load_second   = bus_second || (!bus_use && !accept_window && accept_second);
-
-  // freed copy in a shift
-  assign shift_fill    = shift && second_held && scout_found;
-  assign bus_third     = exp.load_valid && bus_at == scout;
-  assign accept_third  = exp.accept_valid && accept_at == scout;
-  assign load_third    = shift_fill && !bus_use && !accept_use && (bus_third || accept_third);
-  assign source_bus    = bus_use || (load_third && bus_third);
-  assign load[0]       = sel ? load_second : (shift_fill ? load_third : load_window);
-  assign load[1]       = sel ? (shift_fill ? load_third : load_window) : load_second;
+  assign load[0]       = sel ? load_second : load_window;
+  assign load[1]       = sel ? load_window : load_second;
 
   // The bunch counter is aligned once, as it is copied.
-  assign bc_sum        = {1'b0, source_bus ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
-  assign load_copy.evt = source_bus ? exp.load_evt : exp.accept_evt;
+  assign bc_sum        = {1'b0, bus_use ? exp.load_bc : exp.accept_bc} + {1'b0, bc_offset};
+  assign load_copy.evt = bus_use ? exp.load_evt : exp.accept_evt;
   assign bc_wrap       = bc_sum[11:0] - orbit_len;
   assign load_copy.bc  = (bc_sum >= {1'b0, orbit_len}) ? bc_wrap : bc_sum[11:0];
 
@@ -250,7 +225,7 @@ module tev_link_rx #(
       ahead_q <= next_wait;
       if (shift) begin
         sel           <= !sel;
-        second_loaded <= load_third && !next_wait;
+        second_loaded <= 1'b0;
         if (second_held) begin
           win_pos     <= second_pos;
           win_loaded  <= (second_loaded || load_second) && !ahead_q;
@@ -308,9 +283,9 @@ module tev_link_rx #(
   always_comb begin
     pos           = '0;
     pos.pos       = tev_pkg::queue_pos_t'(win_pos);
-    pos.need_exp  = win_held && !win_loaded && !win_dead;
+    pos.need_exp  = win_held && !win_loaded;
     pos.next_pos  = tev_pkg::queue_pos_t'(second_target);
-    pos.need_next = second_used && !second_loaded && !second_dead;
+    pos.need_next = second_used && !second_loaded;
   end
 
   // PARSER

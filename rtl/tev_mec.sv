@@ -332,19 +332,31 @@ module tev_mec #(
     end
   end
 
+  // A link asks for its entries from flops, also for an event that has just passed its
+  // deadline, which it closes without a section. Such requests are dropped here.
+  onehot_t alive;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumSlots; i++) begin
+      ptr_t position;
+      position = {head[IndexWidth] ^ (index_t'(i) < head[IndexWidth-1:0]), index_t'(i)};
+      alive[i] = position - live < tail - live;
+    end
+  end
+
   assign on_bus = load_valid ? onehot_t'(1) << load_pos[IndexWidth-1:0] : '0;
 
   // The event that a new accept replaced on the accept bus goes out next if a link
   // still asks for it, because a link misses it when the copy bus brings the link
   // another copy in its only cycle there. The rotation point stays.
   assign displaced = index_t'(tail[IndexWidth-1:0] - index_t'(2));
-  assign resend    = accept_new && wanted[displaced] && !on_bus[displaced];
+  assign resend    = accept_new && wanted[displaced] && alive[displaced] && !on_bus[displaced];
 
   // first wanted index at or after the rotation point
   always_comb begin
     onehot_t candidates;
     logic    found;
-    candidates = wanted & ~on_bus;
+    candidates = wanted & alive & ~on_bus;
     pick       = '0;
     pick_index = '0;
     found      = resend;
@@ -605,8 +617,8 @@ module tev_mec #(
       end
     end else begin
       for (int unsigned i = 0; i < NumSlots; i++) begin
-        want_wait[i] <= (wanted[i] && !on_bus[i]) ? want_wait[i] + 1 : 0;
-        want_resends[i] <= (wanted[i] && !on_bus[i]) ?
+        want_wait[i] <= (wanted[i] && alive[i] && !on_bus[i]) ? want_wait[i] + 1 : 0;
+        want_resends[i] <= (wanted[i] && alive[i] && !on_bus[i]) ?
             want_resends[i] + int'(resend && displaced != index_t'(i)) : 0;
       end
     end
