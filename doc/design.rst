@@ -420,9 +420,10 @@ later for each resend meanwhile, goes out in the next cycle and is in the copy a
 end of that cycle. An event that a link takes in cycle t shows in its request from
 t + 1, whichever entry takes it, so its copy serves every word from t + 9, plus one
 cycle for each resend. An event that a link takes from the accept bus in cycle t serves
-every word from t, from t + 1 when the copy bus brought the other copy in t, and from
-t + 2 when an accept also replaced it in t, because the resend then goes out in t + 2
-and no other copy of that link can take the aligner in that cycle.
+every word from t, from t + 1 when the copy bus brought the other copy in t or the link
+took it in a shift, and from t + 2 when an accept also replaced it in t, because the
+resend then goes out in t + 2 and no other copy of that link can take the aligner in
+that cycle.
 ``tev_mec`` asserts the eight cycles plus the resends for every index, and the
 control-path testbench checks each modelled link's wait against the same bound.
 
@@ -562,23 +563,26 @@ and the per-slot bits at its position, and stops at the next event that the link
 compare a header with. It hands that event to the first free entry. When the window's
 event closes, the entries shift, the second entry becomes the window, and the scout
 hands its event to the freed entry in that same cycle, so the next section's event is
-asked for while the section before it is still arriving. In the cycle of a shift the
-freed copy loads the scout's event from either bus if it is there and the new window
-does not load its own copy in that cycle. This is the only load that depends on the
-close of the same cycle (the parser's ``adv``), and it does not feed ``cur.ready``,
-so there is no loop through the check of a closing section. A copy stays only while
-its entry keeps the position it was loaded for, and the second copy is also dropped
-when a fetch starts or ends (below).
+asked for while the section before it is still arriving. An entry that the scout fills
+in the cycle of a shift loads from the next cycle on, so no load depends on a close in
+the same cycle. A load in the cycle of the close would put the parser's ``adv`` in
+front of the copy enables. In the ``make synth`` netlist of a revision with that load,
+each parser came out about 600 um2 larger with its RTL unchanged. The event that was on the accept bus in that cycle is still there in the
+next one, or is resent. A copy stays only while its entry keeps the position it was
+loaded for, and the second copy is also dropped when a fetch starts or ends (below).
 
 Link deadlines pass in queue order, because every event gets the same
 ``LINK_TIMEOUT`` at its L1A, and the controller sends ``live``, the first queued event
 that is still acquiring and before its deadline (``tev_mec`` counts the events in
-front of it, and asserts the count against a search of the queue). The scout jumps to
-``live`` when it is ahead of it, so a run of deadlines does not hold back the next
-event that the link compares a header with by one cycle per event. An entry whose
-event lies in front of ``live`` closes without a section, and the link asks for no
-copy of it, so the copy bus and the link's aligner are not spent on such events
-while they close one a cycle.
+front of it, and asserts the count against a search of the queue). A scout that
+stands on an event past its deadline jumps to ``live``, so a run of deadlines does not
+hold back the next event that the link compares a header with by one cycle per
+event. An entry whose event is in front of ``live`` closes without a section, but its
+request leaves the link from flops and so stays for a cycle or more. The controller
+drops the requests of every position in front of ``live``, so neither the copy bus
+nor a link's aligner is spent on such events while they close one a cycle. Before,
+the copy bus brought the copies of a run of overdue windows one a cycle, each in the
+cycle of its close, and kept the header's own event off the aligner.
 
 A header that is not of the window's event is compared with the event after the
 expected one. Whenever the check waits for that copy, the parser's ``next_wait``

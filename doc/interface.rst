@@ -251,8 +251,9 @@ without a section, and the other place holds the next such event after the windo
 The window stays on the expected event until that event closes, also while its
 section is open, so the copy of the expected event is there for the whole section. A
 pointer runs ahead of the window, one event a cycle, past the events that the link
-closes without a section, and at once past every event in front of the first one in
-the queue that has not reached its link deadline. The link *takes* the event that the
+closes without a section. From an event past its link deadline it jumps at once to
+the first event in the queue that has not reached its deadline, because deadlines
+pass in L1-accept order. The link *takes* the event that the
 pointer stands on as soon as one of the two places is free. This includes the cycle
 in which the window's event closes, in which the next event becomes the window and
 the pointer's event takes the freed place.
@@ -263,15 +264,17 @@ L1A is acted on. An event that a link asks for goes out on the copy bus within e
 cycles of the cycle after the link takes it. When an L1A replaces an event on the
 accept bus that a link still asks for, that event goes out on the copy bus in the
 cycle after, ahead of the others, so each such resend can put another event back by
-a cycle. A link asks for no copy of an event that is past its link deadline, and
-loads one copy a cycle, that of the copy bus first.
+a cycle. The copy bus sends no event that is past its link deadline. A link loads one
+copy a cycle, that of the copy bus first, and a copy that it takes in the cycle in
+which its window's event closes from the next cycle on.
 
 The check also waits, under the rules above, while a copy that it compares with is
 still missing. The copy of an event that the link takes in cycle *t* is there for
 every word that arrives at the link in or after the cycle given here:
 
 * *t*, if the event is on the accept bus in cycle *t*;
-* *t + 1* instead, if the copy bus brings the link its other copy in cycle *t*;
+* *t + 1* instead, if the link takes it in the cycle in which its window's event
+  closes, or if the copy bus brings the link its other copy in cycle *t*;
 * *t + 2* instead, if in addition an L1A acted on in cycle *t* replaces the event on
   the accept bus;
 * *t + 9*, if the event is not on the accept bus in cycle *t*, one cycle later for
