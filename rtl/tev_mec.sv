@@ -290,8 +290,8 @@ module tev_mec #(
   // is not asked for again.
   typedef logic [NumSlots-1:0] onehot_t;
 
-  ptr_t     link_at                                                                [NumLinks];
-  ptr_t     link_next                                                              [NumLinks];
+  ptr_t     link_at                                                       [NumLinks];
+  ptr_t     link_next                                                     [NumLinks];
   onehot_t  wanted;
   onehot_t  on_bus;
   onehot_t  pick;
@@ -315,7 +315,7 @@ module tev_mec #(
 
   accepted_t accept_next;
   accepted_t accepted;
-  ptr_t     live;  // first acquiring event before its link deadline, or the tail
+  ptr_t      live;  // first acquiring event before its link deadline, or the tail
 
   // Every link asks for at most two queued positions.
   always_comb begin
@@ -619,7 +619,7 @@ module tev_mec #(
       for (int unsigned i = 0; i < NumSlots; i++) begin
         want_wait[i] <= (wanted[i] && alive[i] && !on_bus[i]) ? want_wait[i] + 1 : 0;
         want_resends[i] <= (wanted[i] && alive[i] && !on_bus[i]) ?
-            want_resends[i] + int'(resend && displaced != index_t'(i)) : 0;
+            want_resends[i] + ((resend && displaced != index_t'(i)) ? 1 : 0) : 0;
       end
     end
   end

@@ -39,10 +39,10 @@ module tb_link_exp #(
       exp.timed_out[ev_slot[index]] = ev_timed_out[index];
       exp.rejected[ev_slot[index]]  = ev_rejected[index];
     end
-    exp.load_valid = bus_valid;
-    exp.load_pos   = tev_pkg::queue_pos_t'(bus_event % PosCount);
-    exp.load_evt   = ev_evt[bus_event];
-    exp.load_bc    = ev_bc[bus_event];
+    exp.load_valid   = bus_valid;
+    exp.load_pos     = tev_pkg::queue_pos_t'(bus_event % PosCount);
+    exp.load_evt     = ev_evt[bus_event];
+    exp.load_bc      = ev_bc[bus_event];
     exp.accept_valid = accept_valid;
     exp.accept_evt   = ev_evt[accept_event];
     exp.accept_bc    = ev_bc[accept_event];
@@ -165,7 +165,7 @@ module tb_link_exp #(
         slot_busy[free_slot] <= 1'b1;
         ev_queued <= ev_queued + 1;
         accept_valid <= 1'b1;
-        accept_new   <= 1'b1;
+        accept_new <= 1'b1;
         accept_event <= ev_queued;
       end
       if (accept_new && accept_event > 0 && (accept_event - 1) inside {wants}) begin
