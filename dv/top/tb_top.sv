@@ -998,6 +998,7 @@ module tb_top;
   `include "tb_top_close_tests.svh"
   `include "tb_top_copy_tests.svh"
   `include "tb_top_short_tests.svh"
+  `include "tb_top_prompt_tests.svh"
   `include "tb_top_halt_tests.svh"
   `include "tb_top_check_tests.svh"
   `include "tb_top_rotation_tests.svh"

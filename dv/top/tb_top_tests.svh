@@ -1857,7 +1857,7 @@ function automatic bit known_test(string name);
   grouped = feature_test(name) || cov_test(name) || probe_test(name) || limit_test(name) ||
       count_test(name) || close_test(name) || copy_test(name) || short_test(name) ||
       halt_test(name) || check_test(name) || rotation_test(name) || log_cycle_test(name) ||
-      cut_test(name) || open_test(name);
+      cut_test(name) || open_test(name) || prompt_test(name);
   return grouped || admit_test(name) || name inside {
       "top_smoke", "top_model_check", "top_random_mix", "top_random_errors",
       "top_corner_l2r_streaming", "top_corner_no_end", "top_corner_reserve_exact",
