@@ -38,6 +38,10 @@ module tb_link_driver (
       @(negedge clk);
       m_cycle++;
     end
+    if (timeout_next != 0) begin
+      for (int unsigned index = 0; index < timeout_next; index++) ev_timed_out[index] = 1'b1;
+      timeout_next = 0;
+    end
     model_settle();
   endtask
 
@@ -57,6 +61,10 @@ module tb_link_driver (
     at_edge    = 1'b0;
     queue_waits = 0;
     ev_release = MaxEvents;
+    release_armed = 1'b0;
+    release_fired = 0;
+    marks = 0;
+    timeout_next = 0;
     @(posedge rst_n);
     ev_release = cfg_initial_release;
     // words before the input is enabled must be ignored
@@ -202,6 +210,17 @@ module tb_link_driver (
           end
           ItemFetchFrom: begin
             m_fetch_from = item.arg;
+          end
+          ItemReleaseOnCopy: begin
+            release_copy  = item.arg;
+            release_burst = 32'(item.data);
+            release_armed = 1'b1;
+          end
+          ItemTimeoutNext: begin
+            timeout_next = item.arg;
+          end
+          ItemMark: begin
+            marks++;
           end
           default: ;
         endcase

@@ -26,6 +26,11 @@ module tb_link_exp #(
   bit accept_new;  // the event on the accept bus entered the queue in the cycle before
   int unsigned accept_event;
   int unsigned asked_age[int unsigned];  // cycles each asked-for event has waited
+  int unsigned resends;
+  bit clash_valid;  // the link took the new accept while the bus brought its window
+  int unsigned clash_event;
+  int unsigned clash_events[$];  // such accepts that the next one followed at once
+  int unsigned clash_resends;  // of them, still asked for in that next cycle
 
   // QUEUE AND SLOT STATE FROM THE EVENT TABLE
   // Event k sits at queue position k modulo 16, as in the controller after reset.
@@ -39,10 +44,10 @@ module tb_link_exp #(
       exp.timed_out[ev_slot[index]] = ev_timed_out[index];
       exp.rejected[ev_slot[index]]  = ev_rejected[index];
     end
-    exp.load_valid = bus_valid;
-    exp.load_pos   = tev_pkg::queue_pos_t'(bus_event % PosCount);
-    exp.load_evt   = ev_evt[bus_event];
-    exp.load_bc    = ev_bc[bus_event];
+    exp.load_valid   = bus_valid;
+    exp.load_pos     = tev_pkg::queue_pos_t'(bus_event % PosCount);
+    exp.load_evt     = ev_evt[bus_event];
+    exp.load_bc      = ev_bc[bus_event];
     exp.accept_valid = accept_valid;
     exp.accept_evt   = ev_evt[accept_event];
     exp.accept_bc    = ev_bc[accept_event];
@@ -73,6 +78,25 @@ module tb_link_exp #(
     return advanced[link] + (int'(position) - advanced[link] % PosCount + PosCount) % PosCount;
   endfunction
 
+  function automatic bit asks(int unsigned link, int unsigned index);
+    return (pos[link].need_exp && reported(link, pos[link].pos) == index) ||
+        (pos[link].need_next && reported(link, pos[link].next_pos) == index);
+  endfunction
+
+  // Queue index of the event in the link's window (place 0) or its second place
+  // (place 1), as the copy rules define them, or MaxEvents if there is none.
+  function automatic int unsigned places(int unsigned link, int unsigned place);
+    int unsigned skip;
+    skip = place;
+    for (int unsigned index = advanced[link]; index < ev_queued; index++) begin
+      if (!closes_at_once(index)) begin
+        if (skip == 0) return index;
+        skip--;
+      end
+    end
+    return MaxEvents;
+  endfunction
+
   // Events that the link asks for: its window and its second entry.
   function automatic void add_wants(int unsigned link, ref int unsigned wants[$]);
     int unsigned asked[$];
@@ -100,6 +124,11 @@ module tb_link_exp #(
       accept_new   <= 0;
       accept_event <= 0;
       asked_age.delete();
+      clash_valid <= 1'b0;
+      clash_event <= 0;
+      resends = 0;
+      clash_resends = 0;
+      clash_events.delete();
       for (int unsigned link = 0; link < NumLinks; link++) begin
         advanced[link] <= 0;
       end
@@ -107,10 +136,16 @@ module tb_link_exp #(
     end else begin
       int unsigned free_slot;
       bit          found;
-      int unsigned wants     [$];
-      int unsigned ages      [int unsigned];
+      int unsigned wants        [$];
+      int unsigned ages         [int unsigned];
       int unsigned oldest;
       int unsigned lowest;
+      bit          next_valid;
+      int unsigned next_event;
+      bit          released;
+      int unsigned window_event;
+      int unsigned second_event;
+      bit          window_asked;
       lowest = ev_queued;
       // A link asks for its window event, the first event from its expected one on
       // that it compares a header with, and for the event after it or the next event
@@ -159,34 +194,69 @@ module tb_link_exp #(
           oldest = index;
       end
 
-      accept_new <= 1'b0;
-      if (found && ev_queued < ev_total && ev_queued < ev_release) begin
-        ev_slot[ev_queued] <= free_slot;
-        slot_busy[free_slot] <= 1'b1;
-        ev_queued <= ev_queued + 1;
-        accept_valid <= 1'b1;
-        accept_new   <= 1'b1;
-        accept_event <= ev_queued;
-      end
       if (accept_new && accept_event > 0 && (accept_event - 1) inside {wants}) begin
         // the event that the new accept replaced, still asked for, goes out first
-        bus_valid <= 1'b1;
-        bus_event <= accept_event - 1;
+        next_valid = 1'b1;
+        next_event = accept_event - 1;
         ages.delete(accept_event - 1);
+        resends++;
       end else if (bus_busy_percent != 0 &&
           (wants.size() == 0 || ages[wants[oldest]] + wants.size() <= bus_busy_run) &&
           !(bus_valid && accept_new && accept_event == bus_event + 1) && rng(
               StreamExp
           ) % 100 < bus_busy_percent) begin
         // another link's event, or none
-        bus_valid <= ev_queued > ev_advanced + 2 && rng(StreamExp) % 2 == 0;
-        bus_event <= ev_advanced + 2;
+        next_valid = !cfg_bus_busy_blank && ev_queued > ev_advanced + 2 && rng(StreamExp) % 2 == 0;
+        next_event = ev_advanced + 2;
       end else if (wants.size() != 0) begin
-        bus_valid <= 1'b1;
-        bus_event <= wants[oldest];
+        next_valid = 1'b1;
+        next_event = wants[oldest];
         ages.delete(wants[oldest]);
       end else begin
-        bus_valid <= 1'b0;
+        next_valid = 1'b0;
+        next_event = bus_event;
+      end
+      bus_valid <= next_valid;
+      bus_event <= next_event;
+
+      // ACCEPT ON A COPY
+      released = 1'b0;
+      if (release_armed) begin
+        if (next_valid && next_event == release_copy && asks(0, release_copy)) begin
+          released = 1'b1;
+          release_fired++;
+        end else if (advanced[0] > release_copy) begin
+          released = 1'b1;
+        end
+        if (released) begin
+          release_armed = 1'b0;
+          if (ev_release < ev_queued + release_burst) ev_release = ev_queued + release_burst;
+        end
+      end
+
+      // A COPY ON THE BUS IN THE FIRST CYCLE OF AN ACCEPT
+      // The link loads one copy a cycle, so a new accept that it takes in a cycle in
+      // which the copy bus brings it another copy is not loaded then. When the next
+      // accept follows at once, only the resend can bring it in time.
+      if (clash_valid && accept_new && accept_event == clash_event + 1) begin
+        clash_events.push_back(clash_event);
+        if (clash_event inside {wants}) clash_resends++;
+      end
+      window_event = places(0, 0);
+      second_event = places(0, 1);
+      window_asked = asks(0, window_event);
+      clash_valid <= accept_new && bus_valid && !adv[0] && window_asked &&
+          bus_event == window_event && accept_event == second_event;
+      clash_event <= accept_event;
+
+      accept_new <= 1'b0;
+      if (found && ev_queued < ev_total && ev_queued < ev_release) begin
+        ev_slot[ev_queued] <= free_slot;
+        slot_busy[free_slot] <= 1'b1;
+        ev_queued <= ev_queued + 1;
+        accept_valid <= 1'b1;
+        accept_new <= 1'b1;
+        accept_event <= ev_queued;
       end
       asked_age = ages;
     end

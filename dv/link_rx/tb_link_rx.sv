@@ -174,6 +174,37 @@ module tb_link_rx;
       .closes_checked(closes_checked)
   );
 
+  // QUEUE POSITIONS
+  // Queue index of a position, counted from the link's expected event.
+  function automatic int unsigned queue_index(queue_pos_t position);
+    return ev_advanced + (int'(position) - ev_advanced % (2 * NumSlots) + 2 * NumSlots) %
+        (2 * NumSlots);
+  endfunction
+
+  function automatic bit asks_for(int unsigned index);
+    return (pos.need_exp && queue_index(pos.pos) == index) ||
+        (pos.need_next && queue_index(pos.next_pos) == index);
+  endfunction
+
+  // Queue index of the place-th queued event from the expected one that the link does
+  // not close without a section, or MaxEvents.
+  function automatic int unsigned place_event(int unsigned place);
+    int unsigned skip;
+    skip = place;
+    for (int unsigned index = ev_advanced; index < ev_queued; index++) begin
+      if (ev_enabled[index] && !ev_timed_out[index]) begin
+        if (skip == 0) return index;
+        skip--;
+      end
+    end
+    return MaxEvents;
+  endfunction
+
+  // Rounds that end on a mark item: whether a section is sent for every event, and
+  // the stray count of the stray sections.
+  bit round_complete[$];
+  int unsigned round_stray_words[$];
+
   // MONITORS
   int unsigned dut_events[8];
   int unsigned cycle;
@@ -194,6 +225,24 @@ module tb_link_rx;
   int unsigned stray_held;  // counts of a header that waits for a fetched copy
   int unsigned stray_owed;  // counts added and not yet pulsed
   int unsigned stray_pulsed[2];  // modelled pulses at the last two clock edges
+  bit live_known;
+  int unsigned live_before;  // queue index of exp.live in the cycle before
+  int unsigned dead_front_cycles;  // cycles with events past their deadline in front of live
+  bit bus_brought[int unsigned];  // events whose copy the link took from the copy bus
+  bit shift_valid;  // a shift took the new accept while the bus brought the new window
+  int unsigned shift_event;
+  int unsigned shift_events[$];
+  int unsigned shift_asked;  // of them, asked for in the cycle after
+  int unsigned marks_seen;
+  int unsigned mark_dut[8];  // event counters at the last mark
+  int unsigned mark_model[8];
+  int unsigned rounds_checked;
+  int unsigned window_index;
+  int unsigned second_index;
+  int unsigned load_index;
+  int unsigned second_place;
+  int unsigned third_place;
+  bit load_asked;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,8 +263,22 @@ module tb_link_rx;
       stray_held = 0;
       stray_owed = 0;
       stray_pulsed = '{0, 0};
+      live_known = 1'b0;
+      live_before = 0;
+      dead_front_cycles = 0;
+      bus_brought.delete();
+      shift_valid = 1'b0;
+      shift_event = 0;
+      shift_events.delete();
+      shift_asked = 0;
+      marks_seen = 0;
+      rounds_checked = 0;
       for (int index = 0; index < 3; index++) late_closes[index] = 0;
-      for (int index = 0; index < 8; index++) dut_events[index] = 0;
+      for (int index = 0; index < 8; index++) begin
+        dut_events[index] = 0;
+        mark_dut[index]   = 0;
+        mark_model[index] = 0;
+      end
     end else begin
       cycle++;
       for (int index = 0; index < 8; index++) if (events[index]) dut_events[index]++;
@@ -236,7 +299,8 @@ module tb_link_rx;
         ahead_skips++;
         if (u_dut.u_parse.check && u_dut.u_parse.sec_len != '0) skips_held++;
       end
-      if (expect_no_loss && (events[LINK_EV_STRAY] || events[LINK_EV_MISSING]))
+      if ((expect_no_loss && (events[LINK_EV_STRAY] || events[LINK_EV_MISSING])) ||
+          (expect_no_stray && events[LINK_EV_STRAY]))
         error($sformatf(
               "section lost: stray %0d, MISSING %0d, expected event %0d",
               events[LINK_EV_STRAY],
@@ -274,6 +338,77 @@ module tb_link_rx;
         if (stray_owed != 0) begin
           stray_pulsed[0]++;
           stray_owed--;
+        end
+      end
+
+      // COPIES ASKED FOR
+      // Every event in front of live closes without a section, so no copy of it is
+      // asked for. pos comes from flops and answers to the live of the cycle before.
+      window_index = queue_index(pos.pos);
+      second_index = queue_index(pos.next_pos);
+      if (live_known && pos.need_exp && window_index < live_before)
+        error($sformatf(
+              "copy of window event %0d asked for, in front of live event %0d",
+              window_index,
+              live_before
+              ));
+      if (live_known && pos.need_next && second_index < live_before)
+        error($sformatf(
+              "copy of second event %0d asked for, in front of live event %0d",
+              second_index,
+              live_before
+              ));
+      live_before = queue_index(exp.live);
+      live_known  = 1'b1;
+      if (live_before > ev_advanced) dead_front_cycles++;
+      if (exp.load_valid && asks_for(queue_index(exp.load_pos)))
+        bus_brought[queue_index(exp.load_pos)] = 1'b1;
+
+      // SHIFT THAT TAKES A NEW ACCEPT
+      // The window's event closes, the bus brings the copy of the second place's event,
+      // which becomes the window, and the event that the freed place takes is the one
+      // accepted in the cycle before, on the accept bus for the first time.
+      if (shift_valid && asks_for(shift_event)) shift_asked++;
+      shift_valid  = 1'b0;
+      load_index   = queue_index(exp.load_pos);
+      second_place = place_event(1);
+      third_place  = place_event(2);
+      load_asked   = asks_for(load_index);
+      if (adv && u_exp.accept_new && exp.load_valid && load_asked && load_index == second_place &&
+          u_exp.accept_event == third_place) begin
+        shift_valid = 1'b1;
+        shift_event = u_exp.accept_event;
+        shift_events.push_back(shift_event);
+      end
+
+      // ROUNDS WITH A SECTION FOR EVERY EVENT
+      // No MISSING close, and no stray count but those of the stray sections.
+      if (marks != marks_seen) begin
+        if (marks_seen < round_complete.size() && round_complete[marks_seen]) begin
+          rounds_checked++;
+          if (dut_events[LINK_EV_MISSING] != mark_dut[LINK_EV_MISSING] ||
+              model_events[LINK_EV_MISSING] != mark_model[LINK_EV_MISSING])
+            error($sformatf(
+                  "round %0d: %0d MISSING closes, model %0d, with a section for every event",
+                  marks_seen,
+                  dut_events[LINK_EV_MISSING] - mark_dut[LINK_EV_MISSING],
+                  model_events[LINK_EV_MISSING] - mark_model[LINK_EV_MISSING]
+                  ));
+          if (dut_events[LINK_EV_STRAY] - mark_dut[LINK_EV_STRAY] != round_stray_words[marks_seen] ||
+              model_events[LINK_EV_STRAY] - mark_model[LINK_EV_STRAY] !=
+              round_stray_words[marks_seen])
+            error($sformatf(
+                  "round %0d: stray count %0d, model %0d, stray sections %0d",
+                  marks_seen,
+                  dut_events[LINK_EV_STRAY] - mark_dut[LINK_EV_STRAY],
+                  model_events[LINK_EV_STRAY] - mark_model[LINK_EV_STRAY],
+                  round_stray_words[marks_seen]
+                  ));
+        end
+        marks_seen++;
+        for (int index = 0; index < 8; index++) begin
+          mark_dut[index]   = dut_events[index];
+          mark_model[index] = model_events[index];
         end
       end
     end
@@ -317,6 +452,19 @@ module tb_link_rx;
       push_word(1'b1, 1'b0, EndWord, 1'b1);
       push_word(1'b1, 1'b0, EndWord, 1'b1);
     end
+  endfunction
+
+  function automatic void push_release_on_copy(int unsigned index, int unsigned burst);
+    item_t item;
+    item = '{
+        kind: ItemReleaseOnCopy,
+        ctrl: 1'b0,
+        code_err: 1'b0,
+        data: 16'(burst),
+        arg: index,
+        no_gap: 1'b0
+    };
+    items.push_back(item);
   endfunction
 
   function automatic void push_payload_tight(int unsigned count);
@@ -406,7 +554,7 @@ module tb_link_rx;
 
   // TESTS
   int unsigned watchdog_limit;  // from the start of the traffic
-  bit          check_back_to_back;  // dead link: overdue events close in consecutive cycles
+  bit check_back_to_back;  // dead link: overdue events close in consecutive cycles
   int unsigned min_ahead_skips;  // coverage the test must reach
   int unsigned min_skips_held;
   int unsigned min_late_closes;  // of each kind
@@ -416,7 +564,24 @@ module tb_link_rx;
   int unsigned min_fetch_given_up;
   int unsigned min_open_copy_cycles;
   int unsigned min_next_bus_waits;
-  bit          expect_no_loss;  // every section opens: no MISSING close, no stray word
+  bit expect_no_loss;  // every section opens: no MISSING close, no stray word
+  bit expect_no_stray;  // no stray word, MISSING closes only where the model has them
+  int unsigned expected_missing;  // MISSING closes the model must have with expect_no_stray
+  int unsigned clash_first[$];  // first accept of each burst, and its length
+  int unsigned clash_burst[$];
+  int unsigned min_clash_resends;
+  int unsigned shift_first[$];
+  int unsigned shift_burst[$];
+  int unsigned live_shift_first[$];  // the same behind events past their deadlines
+  int unsigned live_shift_burst[$];
+  int unsigned live_shift_seen[int unsigned];
+  int unsigned min_dead_front_cycles;
+  int unsigned min_rounds_checked;
+  int unsigned min_opened_from_bus;
+  int unsigned opened_from_bus;
+  int unsigned must_open[$];  // events whose section the model must open and close on its END pair
+  int unsigned clash_seen[int unsigned];  // rounds with the case, by burst length
+  int unsigned shift_seen[int unsigned];
 
   task automatic build_basic();
     push_random_sections(24, 0, 300);
@@ -1939,6 +2104,320 @@ module tb_link_rx;
     push_item(ItemQuiet, 10);
   endtask
 
+  // ACCEPTS AGAINST COPIES AT THE BUS LIMIT
+  // Rounds of five-word sections, each HEADER as soon as its event is queued, while
+  // the bus sends every copy in the last cycle that the controller's rotation allows
+  // and nothing else. Three events of the mask are accepted back to back and then one
+  // or two outside it, for which the front end sends nothing. The third is taken at
+  // the close of the first, off both buses, and becomes the window at the close of the
+  // second, with its copy still on the way and the second place free. The event after
+  // the masked ones is accepted in the cycle in which the bus brings that copy,
+  // followed by one to three more one a cycle. The link takes it and loads the window
+  // instead, and the next accept replaces it on the accept bus in the cycle after, so
+  // only the resend can bring it before the HEADER after its own section.
+  task automatic build_accept_conflict_burst();
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 100;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    cfg_bus_busy_blank = 1'b1;
+    cfg_initial_release = 0;
+    expect_no_loss = 1'b1;
+    min_clash_resends = 1;
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned first;
+      int unsigned window;
+      int unsigned burst;
+      int unsigned masked;
+      burst  = 2 + round % 3;
+      masked = 1 + (round / 3) % 2;
+      first  = ev_total;
+      for (int unsigned index = 0; index < 3 + masked + burst; index++) begin
+        bit enabled;
+        enabled = index < 3 || index >= 3 + masked;
+        void'(define_event(
+            24'h78_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), enabled
+        ));
+      end
+      window = first + 2;
+      clash_first.push_back(window + masked + 1);
+      clash_burst.push_back(burst);
+      push_item(ItemRelease, window + masked + 1);
+      push_release_on_copy(window, burst);
+      for (int unsigned index = first; index < ev_total; index++) begin
+        if (!ev_enabled[index]) continue;
+        push_item(ItemWaitQueued, index);
+        push_section_tight(index, 0, 1'b1);
+      end
+      push_item(ItemQuiet, 24);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // As above, with one event outside the mask, and the section of the second event
+  // two to six payload words long, so that in one of the lengths the second event
+  // closes in the cycle in which the bus brings the copy of the third and the next
+  // event is accepted. The link then takes the new accept into the place that the
+  // close frees, and the new window loads its own copy in that cycle. One to three
+  // events are accepted back to back. No section may be lost.
+  task automatic build_shift_take();
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 100;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    cfg_bus_busy_blank = 1'b1;
+    cfg_initial_release = 0;
+    expect_no_stray = 1'b1;
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned first;
+      int unsigned window;
+      int unsigned burst;
+      int unsigned length;
+      burst  = 1 + round % 3;
+      length = 2 + (round / 3) % 5;
+      first  = ev_total;
+      for (int unsigned index = 0; index < 4 + burst; index++) begin
+        void'(define_event(24'h79_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                           index != 3));
+      end
+      window = first + 2;
+      shift_first.push_back(window + 2);
+      shift_burst.push_back(burst);
+      push_item(ItemRelease, window + 2);
+      push_release_on_copy(window, burst);
+      for (int unsigned index = first; index < ev_total; index++) begin
+        if (!ev_enabled[index]) continue;
+        must_open.push_back(index);
+        push_item(ItemWaitQueued, index);
+        push_section_tight(index, (index == first + 1) ? length : 0, 1'b1);
+      end
+      push_item(ItemQuiet, 24);
+    end
+    // Two to five events in front pass their deadlines in one cycle d, so that the link
+    // takes the next two events at once, both off the buses, and asks for their copies
+    // together. The first one's HEADER comes in cycle d and its END pair 7 to 11 cycles
+    // later, so that in one of these the section closes in the cycle in which the bus
+    // brings the copy of the second. The next accept comes in that cycle, behind an
+    // event outside the mask. The next HEADER waits until the copy of the first is
+    // there by the bound of the specification, nine cycles after the last close in
+    // front, when the first becomes the expected event at the latest.
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned first;
+      int unsigned window;
+      int unsigned front;
+      int unsigned burst;
+      int unsigned end_at;  // cycle of the first END word after d
+      front  = 2 + round % 4;
+      burst  = 1 + (round / 4) % 3;
+      end_at = 7 + (round / 12) % 5;
+      first  = ev_total;
+      for (int unsigned index = 0; index < front + 3 + burst; index++) begin
+        void'(define_event(24'h79_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len),
+                           index != front + 2));
+      end
+      window = first + front + 1;
+      expected_missing += front;
+      live_shift_first.push_back(window + 2);
+      live_shift_burst.push_back(burst);
+      push_item(ItemRelease, window + 2);
+      push_item(ItemWaitQueued, window + 1);
+      push_item(ItemQuiet, 16);
+      push_release_on_copy(window, burst);
+      push_item(ItemTimeoutNext, first + front);
+      must_open.push_back(window - 1);
+      push_section_tight(window - 1, 0, 1'b0);
+      push_item(ItemQuiet, end_at - 3);
+      push_word(1'b1, 1'b0, EndWord, 1'b1);
+      push_word(1'b1, 1'b0, EndWord, 1'b1);
+      if (front + 9 > end_at + 2) push_item(ItemQuiet, front + 9 - end_at - 2);
+      for (int unsigned index = window; index < ev_total; index++) begin
+        if (!ev_enabled[index]) continue;
+        must_open.push_back(index);
+        push_item(ItemWaitQueued, index);
+        push_section_tight(index, 0, 1'b1);
+      end
+      push_item(ItemQuiet, 24);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // Eight events fill the queue, and the seven in front of the last, which get no
+  // section, pass their deadlines one or two a cycle from cycle d on, as they do when
+  // their L1As are a cycle apart. They close one a cycle from d + 1, so the last event
+  // becomes the window by d + 7 at the latest, and its copy is there for every word
+  // from d + 16 on, also while the bus sends every copy at its limit. Its HEADER comes
+  // so that the bunch word is in the cycle of the last deadline or up to three cycles
+  // later, and its section of five words is followed by the next HEADER from d + 16
+  // on. Two more events of the mask, accepted as slots free, then get their sections.
+  // The section of the last of the eight must open, as the model has it.
+  task automatic build_staggered_deadlines();
+    cfg_gap_percent = 0;
+    cfg_desc_ready_percent = 100;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    cfg_bus_busy_blank = 1'b1;
+    cfg_initial_release = 0;
+    min_dead_front_cycles = 100;
+    min_opened_from_bus = 24;
+    for (int unsigned round = 0; round < 48; round++) begin
+      int unsigned first;
+      int unsigned header;  // the event whose section must open
+      int unsigned below[$];  // deadline flags below each index, one entry a cycle
+      int unsigned bunch;  // cycle of its bunch word
+      int unsigned next_header;
+      first = ev_total;
+      for (int unsigned index = 0; index < NumSlots + 2; index++) begin
+        void'(
+            define_event(24'h7A_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), 1'b1));
+      end
+      header = first + NumSlots - 1;
+      must_open.push_back(header);
+      below.delete();
+      while (below.size() == 0 || below[below.size()-1] < header) begin
+        int unsigned next;
+        next = ((below.size() == 0) ? first : below[below.size()-1]) + rng_range(StreamTest, 1, 2);
+        below.push_back((next > header) ? header : next);
+      end
+      bunch = below.size() - 1 + round % 4;
+      next_header = 2 * NumSlots + (round / 4) % 3;
+      push_item(ItemRelease, ev_total);
+      push_item(ItemWaitQueued, header);
+      push_item(ItemQuiet, 16);
+      for (int unsigned step = 0; step < next_header; step++) begin
+        if (step < below.size()) push_item(ItemTimeoutNext, below[step]);
+        if (step + 2 == bunch) begin
+          push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[header][23:16]}, 1'b1);
+        end else if (step + 1 == bunch) begin
+          push_word(1'b0, 1'b0, ev_evt[header][15:0], 1'b1);
+        end else if (step == bunch) begin
+          push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[header])}, 1'b1);
+        end else if (step == bunch + 1 || step == bunch + 2) begin
+          push_word(1'b1, 1'b0, EndWord, 1'b1);
+        end else begin
+          push_item(ItemQuiet, 1);
+        end
+      end
+      push_item(ItemWaitQueued, header + 1);
+      push_section_tight(header + 1, 0, 1'b1);
+      push_item(ItemWaitQueued, header + 2);
+      push_section_tight(header + 2, 0, 1'b1);
+      push_item(ItemQuiet, 24);
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
+  // Rounds of 3 to 12 events with random masks and five- or six-word sections back to
+  // back, each event let into the queue just before its HEADER or up to seven events
+  // ahead of it, while the bus sends every copy at its limit. In about half the rounds
+  // the front end sends a section for every event, a stray one for each event outside
+  // the mask. In the others it sends nothing for those, and fewer of them lie between
+  // two sections than the section before has words, so they close before the next
+  // HEADER. Every round ends with a gap. Everything is compared with the model, and a
+  // round with a section for every event must have no MISSING close and no stray count
+  // but those of its stray sections.
+  task automatic build_random_stress();
+    int unsigned released;
+    int unsigned payload[$];  // of each event of the round
+    int unsigned sent[$];  // events with a section
+    int unsigned aheads[] = '{0, 0, 0, 0, 1, 1, 2, 4, 7};
+    cfg_cap = 40;
+    cfg_gap_percent = 0;
+    cfg_mem_ready_percent = 80;
+    cfg_desc_ready_percent = 50;
+    cfg_desc_wait_max = 4;
+    cfg_bus_busy_percent = 100;
+    cfg_bus_busy_run = NumSlots - 1;
+    cfg_bus_busy_blank = 1'b1;
+    cfg_initial_release = 0;
+    released = 0;
+    for (int unsigned round = 0; round < 500; round++) begin
+      int unsigned first;
+      int unsigned count;
+      int unsigned run;  // events outside the mask since the last section
+      int unsigned limit;
+      int unsigned stray_words;
+      bit          complete;
+      first = ev_total;
+      count = rng_range(StreamTest, 3, 12);
+      complete = rng_percent(StreamTest, 50);
+      run = 0;
+      limit = 5;
+      payload.delete();
+      for (int unsigned index = 0; index < count; index++) begin
+        bit enabled;
+        enabled = rng_percent(StreamTest, 55);
+        if (!complete && !enabled && run + 1 > limit) enabled = 1'b1;
+        void'(define_event(
+            24'h7B_0000 + 24'(ev_total), 12'(rng(StreamTest) % cfg_orbit_len), enabled
+        ));
+        payload.push_back(rng(StreamTest) % 2);
+        if (enabled || complete) begin
+          run   = 0;
+          limit = 4 + payload[index];
+        end else begin
+          run++;
+        end
+      end
+      // Each release lets the events up to a section's event, and up to seven more,
+      // into the queue, before that section's HEADER or at any word of the section
+      // before it.
+      sent.delete();
+      for (int unsigned index = first; index < ev_total; index++) begin
+        if (complete || ev_enabled[index]) sent.push_back(index);
+      end
+      stray_words = 0;
+      foreach (sent[order]) begin
+        int unsigned index;
+        int unsigned words;
+        int unsigned at;
+        int unsigned upto;
+        index = sent[order];
+        words = 5 + payload[index-first];
+        if (order + 1 < sent.size()) begin
+          upto = sent[order+1] + 1 + aheads[rng_range(StreamTest, 0, aheads.size()-1)];
+          if (upto > ev_total) upto = ev_total;
+        end else begin
+          upto = ev_total;
+        end
+        at = rng_range(StreamTest, 0, words);
+        if (order == 0) begin
+          released = index + 1 + aheads[rng_range(StreamTest, 0, aheads.size()-1)];
+          if (released > ev_total) released = ev_total;
+          push_item(ItemRelease, released);
+        end
+        if (upto < released) upto = released;
+        push_item(ItemWaitQueued, index);
+        for (int unsigned word = 0; word < words; word++) begin
+          if (word == at && upto > released) begin
+            released = upto;
+            push_item(ItemRelease, released);
+          end
+          if (word == 0) push_word(1'b1, 1'b0, {CTRL_HEADER, 4'h0, ev_evt[index][23:16]}, 1'b1);
+          else if (word == 1) push_word(1'b0, 1'b0, ev_evt[index][15:0], 1'b1);
+          else if (word == 2) push_word(1'b0, 1'b0, {4'h0, aligned_bc(ev_bc[index])}, 1'b1);
+          else if (word + 2 < words) push_word(1'b0, 1'b0, 16'(rng(StreamTest)), 1'b1);
+          else push_word(1'b1, 1'b0, EndWord, 1'b1);
+        end
+        if (upto > released) begin
+          released = upto;
+          push_item(ItemRelease, released);
+        end
+        // the stray header counts once, then each word after it
+        if (!ev_enabled[index]) stray_words += words - 2;
+      end
+      if (released < ev_total) begin
+        released = ev_total;
+        push_item(ItemRelease, released);
+      end
+      push_item(ItemQuiet, 40);
+      push_item(ItemMark, round);
+      round_complete.push_back(complete);
+      round_stray_words.push_back(stray_words);
+      if (complete) min_rounds_checked++;
+    end
+    push_item(ItemQuiet, 10);
+  endtask
+
   // RUN
   initial begin
     start("basic", "link_rx_");
@@ -1958,6 +2437,7 @@ module tb_link_rx;
     cfg_initial_release    = MaxEvents;
     cfg_bus_busy_percent   = 0;
     cfg_bus_busy_run       = 2;
+    cfg_bus_busy_blank     = 1'b0;
     ev_total               = 0;
     watchdog_limit         = watchdog_cycles(200_000);
     check_back_to_back     = 1'b0;
@@ -1969,6 +2449,13 @@ module tb_link_rx;
     min_open_copy_cycles   = 0;
     min_next_bus_waits     = 0;
     expect_no_loss         = 1'b0;
+    expect_no_stray        = 1'b0;
+    expected_missing       = 0;
+    min_clash_resends      = 0;
+    min_dead_front_cycles  = 0;
+    min_rounds_checked     = 0;
+    min_opened_from_bus    = 0;
+    opened_from_bus        = 0;
     check_open_copy        = 1'b0;
     check_stray_timing     = 1'b0;
     model_reset_state();
@@ -2023,6 +2510,10 @@ module tb_link_rx;
       "mem_stall": build_mem_stall();
       "page_cross": build_page_cross();
       "random": build_random();
+      "accept_conflict_burst": build_accept_conflict_burst();
+      "shift_take": build_shift_take();
+      "staggered_deadlines": build_staggered_deadlines();
+      "random_stress": build_random_stress();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -2132,6 +2623,73 @@ module tb_link_rx;
             model_events[LINK_EV_MISSING],
             model_events[LINK_EV_STRAY]
             ));
+    if (expect_no_stray && (model_events[LINK_EV_MISSING] != expected_missing ||
+                            model_events[LINK_EV_STRAY] != 0 || dut_events[LINK_EV_STRAY] != 0))
+      error($sformatf(
+            "%0d stray words, model %0d and %0d MISSING closes, expected %0d",
+            dut_events[LINK_EV_STRAY],
+            model_events[LINK_EV_STRAY],
+            model_events[LINK_EV_MISSING],
+            expected_missing
+            ));
+    // Every burst length produced the case, with the copy bus at its limit.
+    foreach (clash_first[round]) begin
+      if (!clash_seen.exists(clash_burst[round])) clash_seen[clash_burst[round]] = 0;
+      if (clash_first[round] inside {u_exp.clash_events}) clash_seen[clash_burst[round]]++;
+    end
+    foreach (clash_burst[round]) begin
+      if (clash_seen[clash_burst[round]] == 0)
+        error($sformatf(
+              "no burst of %0d accepts whose first the link took while the bus brought its window",
+              clash_burst[round]
+              ));
+    end
+    if (u_exp.clash_resends < min_clash_resends)
+      error($sformatf("%0d such accepts brought by the resend", u_exp.clash_resends));
+    foreach (shift_first[round]) begin
+      if (!shift_seen.exists(shift_burst[round])) shift_seen[shift_burst[round]] = 0;
+      if (shift_first[round] inside {shift_events}) shift_seen[shift_burst[round]]++;
+    end
+    foreach (shift_burst[round]) begin
+      if (shift_seen[shift_burst[round]] == 0)
+        error($sformatf(
+              "no burst of %0d accepts whose first a shift took while the bus brought the new window",
+              shift_burst[round]
+              ));
+    end
+    foreach (live_shift_first[round]) begin
+      if (!live_shift_seen.exists(live_shift_burst[round]))
+        live_shift_seen[live_shift_burst[round]] = 0;
+      if (live_shift_first[round] inside {shift_events}) live_shift_seen[live_shift_burst[round]]++;
+    end
+    foreach (live_shift_burst[round]) begin
+      if (live_shift_seen[live_shift_burst[round]] == 0)
+        error($sformatf(
+              "no burst of %0d accepts behind events past their deadlines whose first a shift took while the bus brought the new window",
+              live_shift_burst[round]
+              ));
+    end
+    if (dead_front_cycles < min_dead_front_cycles)
+      error($sformatf(
+            "%0d cycles with events past their deadline in front of live", dead_front_cycles));
+    foreach (must_open[round]) begin
+      int unsigned index;
+      index = must_open[round];
+      if (bus_brought.exists(index)) opened_from_bus++;
+      if (index >= expected_close.size() || expected_close[index].event_index != index ||
+          expected_close[index].flags != '0)
+        error($sformatf("model does not open the section of event %0d", index));
+    end
+    if (opened_from_bus < min_opened_from_bus)
+      error($sformatf(
+            "%0d of the sections that must open had their copy from the copy bus", opened_from_bus
+            ));
+    if (rounds_checked < min_rounds_checked)
+      error($sformatf(
+            "%0d rounds with a section for every event checked, %0d built",
+            rounds_checked,
+            min_rounds_checked
+            ));
     foreach (late_closes[index]) begin
       if (late_closes[index] < min_late_closes)
         error(
@@ -2144,6 +2702,20 @@ module tb_link_rx;
         test, ev_total, cycle, max_outstanding, max_fifo_level, wait_cycles, copy_waits,
         ahead_skips, skips_held, fetch_given_up, late_closes[0], late_closes[1], late_closes[2],
         open_copy_cycles, u_driver.queue_waits);
+    $display(
+        "%s: %0d resends, %0d accepts taken while the bus brought the window and followed by the next at once, %0d of them brought by the resend, %0d shifts that took a new accept while the bus brought the new window, %0d of them asked for after, %0d accepts released on a copy, %0d cycles with events past their deadline in front of live, %0d complete rounds checked, %0d sections that must open with their copy from the copy bus",
+        test, u_exp.resends, u_exp.clash_events.size(), u_exp.clash_resends, shift_events.size(),
+        shift_asked, release_fired, dead_front_cycles, rounds_checked, opened_from_bus);
+    foreach (clash_seen[burst]) begin
+      $display("%s: bursts of %0d with the case: %0d", test, burst, clash_seen[burst]);
+    end
+    foreach (shift_seen[burst]) begin
+      $display("%s: bursts of %0d with the shift case: %0d", test, burst, shift_seen[burst]);
+    end
+    foreach (live_shift_seen[burst]) begin
+      $display("%s: bursts of %0d with the shift case behind deadlines: %0d", test, burst,
+               live_shift_seen[burst]);
+    end
     finish_test();
   end
 

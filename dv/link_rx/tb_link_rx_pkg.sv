@@ -62,6 +62,7 @@ package tb_link_rx_pkg;
   int unsigned cfg_initial_release;  // events that may enter the exp queue at first
   int unsigned cfg_bus_busy_percent;  // copy bus cycles given to other links
   int unsigned cfg_bus_busy_run;  // longest run of them
+  bit cfg_bus_busy_blank;  // those cycles carry no event
 
   // EVENT TABLE
   // Written by the test (definition, timeout and reject flags) and by the exp queue
@@ -78,6 +79,22 @@ package tb_link_rx_pkg;
   int unsigned ev_queued;
   int unsigned ev_advanced;
   int unsigned ev_release;
+  int unsigned timeout_next;  // every event below it is past its deadline from the next cycle
+
+  // ACCEPT ON A COPY
+  // Armed by the driver, the exp queue model lets the next event in, with
+  // release_burst - 1 more behind it one a cycle, in the cycle in which the copy bus
+  // brings release_copy to the link while the link asks for it, or once the link has
+  // closed release_copy.
+  bit release_armed;
+  int unsigned release_copy;
+  int unsigned release_burst;
+  int unsigned release_fired;  // arms that released on the copy itself
+
+  // ROUND MARKS
+  // The driver counts a mark item here. The testbench checks the event counters of
+  // the round that the mark ends.
+  int unsigned marks;
 
   function automatic int unsigned define_event(logic [23:0] evt, logic [11:0] bc, bit enabled);
     ev_evt[ev_total] = evt;
@@ -450,9 +467,13 @@ package tb_link_rx_pkg;
                         // (no_gap: the first word in the cycle after the last item)
     ItemWordDeadline,   // data word, parsed in the cycle the deadline of event arg is seen
     ItemResetHeader,    // link reset with the word of the item in every reset cycle
-    ItemFetchFrom       // the next header ahead by one into an event closed at once is
+    ItemFetchFrom,      // the next header ahead by one into an event closed at once is
                         // first found not of the expected event arg cycles after its
                         // bunch word
+    ItemReleaseOnCopy,  // let the next event in with the copy of event arg, data events
+                        // back to back
+    ItemTimeoutNext,    // set the deadline flag of every event below arg in the next cycle
+    ItemMark            // end of a round
   } item_kind_e;
 
   typedef struct {
