@@ -87,9 +87,8 @@ module tev_link_rx #(
   // displaces loads in a later cycle. Loads do not depend on a close in the same
   // cycle, so an entry that the scout fills in the cycle of a shift loads from the
   // next cycle on, from either bus.
-  // Link deadlines pass in queue order, so a scout that stands on an event past its
-  // deadline jumps to the first one before it, and a run of deadlines in front of the
-  // next section does not hold its copy back.
+  // The controller sends no copy of an event past its link deadline, so the copies of
+  // overdue entries, which close one a cycle, do not take the aligner.
   localparam int unsigned IndexWidth = (Cfg.NumSlots > 1) ? $clog2(Cfg.NumSlots) : 1;
   localparam int unsigned PtrWidth = IndexWidth + 1;
 
@@ -115,7 +114,6 @@ module tev_link_rx #(
   logic                                scout_queued;
   tev_pkg::slot_t                      scout_slot;
   logic                                scout_found;  // the scout stands on an event to hand on
-  ptr_t                                scout_next;
   logic                                at_window;  // the window is the expected event
   logic                                shift;  // the window's event closes
   logic                                second_used;  // the second entry has a target
@@ -161,7 +159,6 @@ module tev_link_rx #(
   assign scout_queued  = scout - at < ptr_t'(exp.tail) - at;
   assign scout_slot    = tev_pkg::slot_t'(exp.slots[scout[IndexWidth-1:0]]);
   assign scout_found   = scout_queued && !slot_skip[scout_slot];
-  assign scout_next    = exp.timed_out[scout_slot] ? ptr_t'(exp.live) : scout + 1'b1;
 
   // A second entry that fetches the event after the expected one takes the scout's
   // event only if that is the same event.
@@ -249,7 +246,7 @@ module tev_link_rx #(
         end
       end
       if (scout_queued && (scout_found ? shift || fill_window || fill_second : 1'b1)) begin
-        scout <= scout_next;
+        scout <= scout + 1'b1;
       end
     end
   end

@@ -461,7 +461,6 @@ module tev_mec #(
       link_exp[l].accept_valid = accept_valid;
       link_exp[l].accept_evt   = accept_evt;
       link_exp[l].accept_bc    = accept_bc;
-      link_exp[l].live         = queue_pos_t'(live);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         link_exp[l].slots[s]     = slot_t'(queue[s]);
         link_exp[l].enabled[s]   = link_mask[s][l];
@@ -624,7 +623,7 @@ module tev_mec #(
     end
   end
 
-  // live is the first acquiring event before its link deadline, as the links assume
+  // live is the first acquiring event before its link deadline
   ptr_t live_found;
 
   always_comb begin

@@ -227,7 +227,6 @@ package tev_pkg;
     logic                               accept_valid;  // event at tail - 1, the last accepted
     evt_cnt_t                           accept_evt;
     bc_cnt_t                            accept_bc;
-    queue_pos_t                         live;          // first queued event before its deadline
   } link_exp_t;
 
   // Link to MEC, from flops of the link: the copies that the link asks for

@@ -530,7 +530,7 @@ module tb_ctrl;
 
       // SAME FOR EVERY LINK
       for (int l = 1; l < NumLinks; l++) begin
-        if (link_exp[l].tail != bus.tail || link_exp[l].live != bus.live ||
+        if (link_exp[l].tail != bus.tail ||
             link_exp[l].load_valid != bus.load_valid ||
             (bus.load_valid && (link_exp[l].load_pos != bus.load_pos ||
                                 link_exp[l].load_evt != bus.load_evt ||
@@ -596,7 +596,8 @@ module tb_ctrl;
       replaced_bc = prior_model_bc;
 
       // LIVE
-      compare("live", 256'(bus.live), 256'(u_model.live_seq % PosCount));
+      // The controller's own live, which decides the requests it drops
+      compare("live", 256'(u_dut.u_mec.live), 256'(u_model.live_seq % PosCount));
       if (u_model.live_seq > u_model.evq_first_seq) cover_count[CoverLiveAhead]++;
       if (u_model.live_late > 0) cover_count[CoverLiveLate]++;
 

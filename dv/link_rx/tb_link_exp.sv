@@ -51,10 +51,6 @@ module tb_link_exp #(
     exp.accept_valid = accept_valid;
     exp.accept_evt   = ev_evt[accept_event];
     exp.accept_bc    = ev_bc[accept_event];
-    exp.live         = exp.tail;
-    for (int unsigned index = ev_queued; index > ev_advanced; index--) begin
-      if (!ev_timed_out[index-1]) exp.live = tev_pkg::queue_pos_t'((index - 1) % PosCount);
-    end
   end
 
   // COPY BUS

@@ -225,7 +225,7 @@ module tb_link_rx;
   int unsigned stray_held;  // counts of a header that waits for a fetched copy
   int unsigned stray_owed;  // counts added and not yet pulsed
   int unsigned stray_pulsed[2];  // modelled pulses at the last two clock edges
-  int unsigned live_before;  // queue index of exp.live in the cycle before
+  int unsigned live_before;  // queue index of the first event before its deadline
   int unsigned dead_front_cycles;  // cycles with events past their deadline in front of live
   bit bus_brought[int unsigned];  // events whose copy the link took from the copy bus
   bit shift_valid;  // a shift took the new accept while the bus brought the new window
@@ -340,7 +340,7 @@ module tb_link_rx;
       // EVENTS PAST THEIR DEADLINE
       // A link may still ask for such an event from its flops, and the controller
       // drops the request (the bus model does the same).
-      live_before = queue_index(exp.live);
+      live_before = u_exp.live_index();
       if (live_before > ev_advanced) dead_front_cycles++;
       if (exp.load_valid && asks_for(queue_index(exp.load_pos)))
         bus_brought[queue_index(exp.load_pos)] = 1'b1;
