@@ -572,17 +572,19 @@ next one, or is resent. A copy stays only while its entry keeps the position it 
 loaded for, and the second copy is also dropped when a fetch starts or ends (below).
 
 Link deadlines pass in queue order, because every event gets the same
-``LINK_TIMEOUT`` at its L1A, and the controller sends ``live``, the first queued event
-that is still acquiring and before its deadline (``tev_mec`` counts the events in
-front of it, and asserts the count against a search of the queue). A scout that
-stands on an event past its deadline jumps to ``live``, so a run of deadlines does not
-hold back the next event that the link compares a header with by one cycle per
-event. An entry whose event is in front of ``live`` closes without a section, but its
-request leaves the link from flops and so stays for a cycle or more. The controller
-drops the requests of every position in front of ``live``, so neither the copy bus
-nor a link's aligner is spent on such events while they close one a cycle. Before,
-the copy bus brought the copies of a run of overdue windows one a cycle, each in the
-cycle of its close, and kept the header's own event off the aligner.
+``LINK_TIMEOUT`` at its L1A. The controller keeps ``live``, the first queued event that
+is still acquiring and before its deadline (it counts the events in front of it, and
+asserts the count against a search of the queue). An entry whose event is in front of
+``live`` closes without a section, but its request leaves the link from flops and so
+stays for a cycle or more. The controller drops the requests of every position in
+front of ``live``, so neither the copy bus nor a link's aligner is spent on such
+events while they close one a cycle. Before, the copy bus brought the copies of a run
+of overdue windows one a cycle, each in the cycle of its close, and kept the header's
+own event off the aligner, so a header behind seven overdue events was given up.
+Sending ``live`` to the links so that the scout could jump over the overdue events was
+tried and left out: the links of that ``make synth`` netlist came out about 800 um2
+larger each, and deadlines pass at most two in any two cycles (one L1A a cycle,
+counted in bunches), no faster than the scout walks and the events close.
 
 A header that is not of the window's event is compared with the event after the
 expected one. Whenever the check waits for that copy, the parser's ``next_wait``

@@ -251,9 +251,7 @@ without a section, and the other place holds the next such event after the windo
 The window stays on the expected event until that event closes, also while its
 section is open, so the copy of the expected event is there for the whole section. A
 pointer runs ahead of the window, one event a cycle, past the events that the link
-closes without a section. From an event past its link deadline it jumps at once to
-the first event in the queue that has not reached its deadline, because deadlines
-pass in L1-accept order. The link *takes* the event that the
+closes without a section. The link *takes* the event that the
 pointer stands on as soon as one of the two places is free. This includes the cycle
 in which the window's event closes, in which the next event becomes the window and
 the pointer's event takes the freed place.

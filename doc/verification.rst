@@ -490,6 +490,16 @@ model's bounds in every cycle and ends with every counter against it.
        and 11 with their last section right behind their first. In the random rounds
        the section in front of a run has twelve payload words. The model must keep
        every section of the mask
+   * - ``top_copy_prompt``, ``top_copy_prompt_random_*``
+     - every section sent as soon as possible after the L1A of its own event, among
+       the L0s and L1As of later events, eight events a round, runs of one to six
+       events outside the mask, sections of five words (five to eight in the random
+       rounds, with a gap of 0 to 3 cycles after the L1A). Links 0 to 5 of the fixed
+       test send a stray section for every event outside their mask and must keep
+       every section of their mask with no MISSING, NO_END or TIMEOUT close, and
+       links 6 to 11 send nothing for such events and are compared with the model.
+       The random rounds choose stray sections or nothing per link and round and must
+       have HEADERs in the first cycle after their L1A and runs of five and six
    * - ``top_cut_first_word``, ``top_cut_last_word``
      - a builder reset in every cycle from six before to three after the first word of
        a fragment on an idle stream, and from five before to two after the last word of
