@@ -440,6 +440,28 @@ cases of data loss.
      - The window stays on the expected event until that event closes (R28).
      - ``top_inject_open_section``, ``inject_self_test_open_section``,
        ``link_rx_copy_kept_open``
+   * - R30
+     - A link loads one copy a cycle, and the accepted event was on its bus for one
+       cycle only. An event taken in the cycle of a shift, or in a cycle in which the
+       copy bus brought the link's other copy, missed the accept bus and waited for
+       the copy bus, up to nine cycles, so a header right after its L1A behind a
+       five-word section was given up. Behind seven events that reached their link
+       deadlines, the copy bus spent its cycles on the copies of overdue windows in
+       the cycles of their closes, and the header's own copy came after the check.
+       The specification had answered with conditions on the front end.
+     - data loss
+     - The last accepted event stays on the accept bus until the next accept, and an
+       accept that replaces it while a link asks for it sends it on the copy bus in
+       the next cycle. The controller drops the requests for events past their link
+       deadline. Header check states the earlier promise again with the copy bounds
+       that keep it.
+     - ``link_rx_behind_masked_late_4`` (the case as found),
+       ``link_rx_accept_conflict_burst``, ``link_rx_shift_take``,
+       ``link_rx_staggered_deadlines``, ``link_rx_random_stress_1`` and ``_2`` (copy
+       bus at its limit); ``ctrl_copy_behind`` and the bus checks of every control-path
+       test; ``top_check_deadline_eighth``, ``top_check_give_up_eighth``,
+       ``top_check_link_reset_closes``, ``top_copy_prompt`` and
+       ``top_copy_prompt_random_1`` to ``_3``
 
 Unit layouts
 ------------
