@@ -115,7 +115,8 @@ core-minutes.
   the slots, so a timeout waits for at most seven others.
 - Eight event slots, an ordered event queue in L1A order, a registered copy bus that
   serves the queue positions that the links ask for in rotation, an accept bus that
-  carries each L1-accepted event in the cycle after its accept, and readout or
+  carries the last L1-accepted event until the next accept, a resend on the copy bus
+  of an event that a new accept replaces while a link asks for it, and readout or
   discard commands to the builder strictly in order. Every link keeps copies of the
   next two events that it compares headers with, the expected one until it closes and
   the one after it, which is asked for while the section before is still arriving.
@@ -291,13 +292,10 @@ own layout budget, and `make mutants` has not run over every row of this RTL.
 | issue | reason |
 | --- | --- |
 | A link can give up as stray a header ahead by one (its expected event was skipped by the front end) before the copy of the event after the expected one is there: within three cycles of the close that made that event the next one, and, when the link closes that event without a section, before the ninth cycle after the check that fetches its copy (`doc/interface.rst`, Header check). The expected event then stays expected. | The two copies of a link hold the expected event and the next event that the link compares a header with, so the copy of an event outside the mask is fetched only when a header is found not of the expected event. A front end that follows the protocol never meets this case, because its sections carry the expected event. `top_ahead_masked_given_up` and the link tests `link_rx_ahead_skip_fetch*` test both outcomes. |
-| The promise that a front end sending its sections in order never loses one to a waiting header holds under the conditions of `doc/interface.rst` (Header check): sections of at least five words ending with their END pair, at most five events outside the mask between two sections (at most four behind a five-word section that the next HEADER follows at once), and every HEADER at least six cycles after its L1A, or sixteen when the front end sends stray sections. Outside them a section can still be lost when the copy bus takes its full eight cycles each time; `doc/design.rst` (Short sections behind events outside the mask) gives the argument and the open points, among them a run of five behind a five-word section that a late close earlier in the stream can make lose a section. | Two copies a link and a copy bus of one position a cycle leave no cycle to spare in these cases. The top-level and link tests with short sections (`top_copy_masked_short*`, `link_rx_behind_masked_short`, `link_rx_behind_masked_late_*`) pass except `link_rx_behind_masked_late_4` (row below); the reference model does not predict a section lost this way. |
-| A link can lose a section whose header follows the L1A of its event at once: the header is given up as stray and the event closes MISSING. This happens when the link takes the event as its second copy in the cycle in which the copy bus brings the copy of its window, so the copy on the accept bus is missed and comes on the copy bus up to nine cycles later, and the word that ends the header's wait comes first. The link test `link_rx_behind_masked_late_4` (copy bus at its limit) fails this way, and is listed in `dv/known_issues.list`. | A link loads one copy a cycle through one aligner. Loading both would take a second aligner and a second input multiplexer for each copy, about 1,000 um2 a link by estimate, more than the area margin of `make synth`. |
-| `top_check_deadline_eighth`, `top_check_give_up_eighth` and `top_check_link_reset_closes` fail (listed in `dv/known_issues.list`). The header that waits for seven events closing at their deadlines in front of it is given up as stray, where the model opens it, and its section is lost. | The link takes the header's event into its copies only when the second of those events closes, one close before its own turn, so its copy comes after the check that the model expects to open the section. The earlier design fetched it sooner, because the controller sent the event two positions past a link's window while that window closed without a section. The model takes the copy as there. A front end that sends its sections is not affected, because its events do not reach their deadlines. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. The model takes every copy that a waiting check reads as there, except for the headers ahead by one that it holds open. | The specification bounds the copy wait by the ninth cycle after the link takes the event (Header check), and the tests that meet it pass except those listed here. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
-| The control-path tests `ctrl_copy_worst` and `ctrl_copy_behind` load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` reaches the case that the specification bounds, a link already one event behind the tail at the accept whose expected event comes on the copy bus in the next cycle, 56 times, and holds every link at the tail or one event behind to that bound. | The link tests drive `tev_link_rx` from a model of the controller's buses, and neither they nor the top-level tests count this case for the receiver itself. There it is checked only by the copy assertion in `tev_top` and by the header checks of the sections that follow. |
+| The control-path tests load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` times link closes so that a link loads its other copy from the copy bus in the first cycle of a new accepted event that it needs, with and without a further accept in the next cycle, and holds the link to the bound of the specification (233 and 90 cases). In every case the rotation brought the missed event in the next cycle, so neither the held accept bus nor the resend was the path that delivered it there. | With the rotation point just past the index it sent, the accepted event's index is the next one asked for. The link test `link_rx_accept_conflict_burst` reaches the resend, from a model of the controller's buses, in each of its 60 rounds, and the bus checks of every control-path test check the resend, the held accept bus and the controller's `live` against the testbench's model. |
 | A builder reset cuts a readout whose first word the readout interface has taken by A + 1 and sends a later one whole (`doc/interface.rst`, Builder reset). The ports show that take directly only on an idle stream with `rdo_ready` high and `pause` low, where the first word is presented in A + 2 at the latest. | `top_cut_first_word` and `top_cut_last_word` sweep the access cycle around the first and the last word of a fragment with the stream ready. Under backpressure the scoreboard accepts a cut of the fragment that the stream or `pause` holds in those cycles, and no test sweeps that case. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
 | `tev_mem_arb` misses its own budget after four runs (Layout): setup at the slow corner by 0.138 ns (8 endpoints, the best of the four), and hold at the fast corner by 0.033 ns (1 endpoint). | Measured by `make pnr UNIT=tev_mem_arb`. The miss is against the per-unit split. The setup miss is on the path from `rd_req` through its bank arbiters to `wr_ready`, whose ports sit at the two ends of the channel between its rows of banks. `make pnr-top` meets at both corners with this layout (Layout). |
