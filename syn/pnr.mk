@@ -49,7 +49,7 @@ endif
 PNR_CLOCK_LATENCY_tev_mem_arb = 1.61 0.77
 PNR_CLOCK_LATENCY_tev_regs = 1.27 0.59
 PNR_CLOCK_LATENCY_tev_desc_store = 0.99 0.46
-PNR_CLOCK_LATENCY_tev_ctrl = 0.90 0.45
+PNR_CLOCK_LATENCY_tev_ctrl = 0.885 0.44
 PNR_CLOCK_LATENCY_tev_builder = 0.94 0.45
 PNR_CLOCK_LATENCY_tev_link_rx = 1.04 0.48
 PNR_CLOCK_LATENCY_tev_trig_log = 0.85 0.40
