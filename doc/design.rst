@@ -651,11 +651,15 @@ A front end that sends nothing for the events outside the mask gets its copies i
 time by the same argument, with the scout now walking over the run of k such events
 between W and X. They close one a cycle behind W, so X's check waits until c_W + k
 and must be decided by h_X + 6. W closes at h_X at the latest when its section ends
-with its END pair and the next HEADER follows at once, so k <= 5 is in time. Eight
-slots allow k = 6 (W, six events and X), and then the next HEADER behind a five-word
-section ends X's wait before the last close in front, and X's section is lost (Header
-check). This is the close rate of one event a cycle, not a copy, and the README lists
-it under Known issues.
+with its END pair and the next HEADER follows at once, so k <= 5 is in time. With
+k = 6, W, the six events and X fill the eight slots, so the HEADER behind X's section
+is of an event that needs W's slot. Return timing lets that slot come back in the
+cycle in which W is complete, which can be the cycle of W's close on this link, and an
+L0 and L1A right after it can bring that HEADER five cycles after X's. It then ends
+X's wait before the last close in front, and X's section is lost (Header check). This
+is the close rate of one event a cycle, not a copy, and the README lists it under
+Known issues. The top-level tests with runs of six (``top_copy_prompt*``) do not
+reach it, because their next event's slot comes back much later.
 
 Closes
 ~~~~~~
