@@ -67,22 +67,24 @@ Verible, Yosys, SymbiYosys with yices and bitwuzla, eqy, and the IHP SG13G2 SRAM
 120 minutes on a two-core machine.
 
 The figures below come from `.ci/run` on a fresh clone of this revision with an empty
-HOME, on the eight cores of the build machine while two unit layouts, a `make budget`
-and a `make sta` ran beside it, before the last commits (documents, the port table and
-the control unit's insertion delay in `syn/pnr.mk`, none of which CI reads). Every
-target passed.
+HOME, on the eight cores of the build machine while a unit layout, a `make synth`, a
+`make sta` and a `make budget` ran beside it, before the last commits (documents, the
+port table and the control unit's insertion delay in `syn/pnr.mk`, none of which CI
+reads). Every target passed.
 
 | target | wall time | CPU time |
 | --- | --- | --- |
-| `make lint` | 6 s | 0.1 core-minutes |
-| `make coverage` | 22.7 minutes | 45.9 core-minutes (315 tests, six of them XFAIL) |
-| `make elab` | 5 s | 0.1 core-minutes |
-| `make formal` | 3.2 minutes | 3.5 core-minutes |
-| `make mutants-ci` | 15.6 minutes | 33.6 core-minutes (42 rows) |
-| total | 41.8 minutes | 83.2 core-minutes (the rows are rounded) |
+| `make lint` | 10 s | 0.2 core-minutes |
+| `make coverage` | 30.8 minutes | 54.0 core-minutes (324 tests, two of them XFAIL) |
+| `make elab` | 8 s | 0.1 core-minutes |
+| `make formal` | 1.9 minutes | 1.9 core-minutes |
+| `make mutants-ci` | 20.9 minutes | 43.3 core-minutes (44 rows) |
+| total | 54.0 minutes | 99.6 core-minutes (the rows are rounded) |
 
-That is under the limit of 100 core-minutes. The CPU time depends on the load of the
-machine, and the wall time here comes from the layouts beside it.
+That is under the limit of 100 core-minutes, with almost no room. The CPU time
+depends on the load of the machine: the run of the previous revision, with a lighter
+load beside it, took 83.2 core-minutes, and the tests added since take well under a
+core-minute (Known issues).
 
 The unit testbenches compile their C++ at `-O0`, since most of their
 tests run for milliseconds, and Verilator unrolls no loop past 8,000 statements,
@@ -91,7 +93,7 @@ from being copied. Every testbench compiles on two jobs, because Verilator split
 C++ into as many groups as it has jobs, and the `tb_top` coverage build took 14.3
 core-minutes in four groups against 11.0 in two.
 
-CI runs every fourth row of the mutant table (42 of 168) and `make mutants` runs all
+CI runs every fourth row of the mutant table (44 of 174) and `make mutants` runs all
 of them. The CI share (`mut/run.sh -e 4 -p`) takes the eqy proofs of rows
 marked `equivalent (proved)` as given (M123 in this share), and it takes its waived row
 M119 as given and reports it as not run, since a waived row runs every test of its
@@ -171,11 +173,11 @@ The figures are of this revision unless a row says otherwise.
 | worst setup slack before placement, slow / fast corner | not negative | +1.225 ns / +1.955 ns, 0 failing endpoints | `make sta` |
 | RTL lines hit over every passing test | at least 90 % | 97.2 % (2,698 of 2,776) over 322 passing tests, with the failing tests of `dv/known_issues.list` left out | `make coverage` |
 | cover points of the test plan hit | all | 228 of 228, none waived | `make coverage` |
-| mutants killed or proved equivalent | all, at most two waived | the CI share of 42 rows: 39 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run; the rows of the copy entries and of this change (M193 to M202) ran on their own: eight killed, M199 and M202 equivalent as argued in the table. `make mutants` over all 174 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
+| mutants killed or proved equivalent | all, at most two waived | the CI share of 44 rows: 41 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run; the rows of the copy entries and of this change (M193 to M202) ran on their own: eight killed, M199 and M202 equivalent as argued in the table. `make mutants` over all 174 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
 | layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | ten of eleven sign off; `tev_mem_arb` misses (Layout) | `make pnr` |
-| timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | setup +0.112 ns (slow) / +1.408 ns (fast), hold +0.275 ns / +0.063 ns, no failing or unconstrained endpoint (Layout) | `make pnr-top` |
+| timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | not run on this RTL (Layout); on the previous revision setup +0.113 ns (slow) / +1.388 ns (fast), hold +0.275 ns / +0.062 ns, no failing or unconstrained endpoint | `make pnr-top` |
 
 `make sta` times the netlist of `tev_top` against the fixed budget of its own ports
 in `syn/constraint.sdc`, after a net repair with wire-load estimates and without
@@ -229,12 +231,13 @@ own insertion delay, as `make pnr-top` measured them on the layouts below:
 A pin may be up to 0.1 ns off these figures, the skew allowance of `make pnr-top` on
 setup and on hold.
 
-Every unit was laid out again on this RTL, with the insertion delays of the earlier
-trees in `syn/pnr.mk`. The link receiver and the control unit, whose RTL changed, were
-laid out on this RTL; the other nine units, whose RTL did not change, were laid out
-from the revision before it. All were laid out against the port table of the
-`make synth` netlist of that earlier revision. The committed `syn/port_budget.txt` is
-the split of the netlist of this RTL (Known issues).
+The control unit, the only unit whose logic changed in this revision, was laid out on
+this RTL against the committed `syn/port_budget.txt`, the split of the `make synth`
+netlist of this RTL. The link receiver changed in comments only. Its row and those
+of the other nine units are the layouts of the previous revision, made against the
+port table of the revision before it (Known issues). Their routed databases were not
+kept, since no layout is committed, and were not at hand for this change, so `make
+pnr-top` has not run on this RTL.
 
 | unit | cells | die (um) | setup slow (worst / total / failing) | setup fast | hold slow | hold fast (worst / total / failing) | DRC | state |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -251,8 +254,8 @@ the split of the netlist of this RTL (Known issues).
 | `tev_mem_arb` | 22,339 | 3,380 x 1,980 | -0.138 / -0.665 / 8 | +1.750 | +0.028 | -0.033 / -0.033 / 1 | 0 | missed setup and hold (earlier runs -0.161 ns, -0.192 ns and -0.222 ns setup) |
 
 The figures come from `syn/pnr_report.sh` on the layouts of `make pnr UNIT=<unit>`.
-`make pnr-top` ran on these eleven layouts with the glue logic of the `make synth`
-netlist of this RTL and met at both corners: setup +0.113 ns (slow) and +1.388 ns
+On the previous revision, `make pnr-top` ran on the eleven layouts of that revision
+with the glue logic of its `make synth` netlist and met at both corners: setup +0.113 ns (slow) and +1.388 ns
 (fast), hold +0.275 ns and +0.062 ns, no failing endpoint between units, no
 unconstrained endpoint and no unit input without an arc. Its first run, with the
 control unit's first layout, missed setup at the slow corner by 0.054 ns on the
@@ -279,7 +282,7 @@ every row of this RTL.
 | --- | --- |
 | every feature of the requirements | built |
 | no known data corruption or hang | not met: `top_admit_recovery` reports fragments missing after a builder reset at the highest admission rate, and the promise for short sections has an open point in the copy bus's bound (Known issues) |
-| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passed in 83.2 core-minutes (Build and test); six tests fail as known issues |
+| lint, test, coverage, elab, formal and mutants in CI | met: `.ci/run` passed in 99.6 core-minutes under load (Build and test); two tests fail as known issues |
 | `make synth` under 40 % with every register stage in | met: 39.9 % |
 | every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes, and the rows M193 to M202 ran on their own on this RTL; `make mutants` over all 174 rows has not run on it |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
@@ -294,6 +297,7 @@ every row of this RTL.
 | A link can give up as stray a header ahead by one (its expected event was skipped by the front end) before the copy of the event after the expected one is there: within three cycles of the close that made that event the next one, and, when the link closes that event without a section, before the ninth cycle after the check that fetches its copy (`doc/interface.rst`, Header check). The expected event then stays expected. | The two copies of a link hold the expected event and the next event that the link compares a header with, so the copy of an event outside the mask is fetched only when a header is found not of the expected event. A front end that follows the protocol never meets this case, because its sections carry the expected event. `top_ahead_masked_given_up` and the link tests `link_rx_ahead_skip_fetch*` test both outcomes. |
 | The promise of `doc/interface.rst` (Header check) for a front end that sends a section for every L1-accepted event has no cycle to spare against the copy bus's bound of eight cycles in its tightest case: every check decided only in the cycle after the next HEADER and every copy at the bound. A resend in such a fetch puts a copy back by one cycle, and the section can be lost (`doc/design.rst`, Short sections). No test has reached it. | A resend takes a cycle of the copy bus only when an accept replaces an event that a link could not load in its one cycle on the accept bus. Sending it on the accept bus instead would delay the new accepted event, and a second loader a link costs more than the area margin. |
 | A front end that sends nothing for the events outside its mask loses a five-word section behind exactly six such events, if the event after it takes the slot of the section before them within five cycles of that section's close (`doc/design.rst`, Short sections). The header's wait is ended by that event's HEADER while the six close one a cycle. | Closes without a section are made one a cycle in queue order. Closing two a cycle, or opening the section in the cycle of the last close in front, would change the close interface and the check timing of the specification. |
+| `.ci/run` took 99.6 core-minutes of CPU time against the limit of 100, measured with a unit layout, a `make synth`, a `make sta` and a `make budget` running beside it on the same eight cores. It was not repeated on an idle machine. | The run of the previous revision took 83.2 core-minutes with less load beside it. Of the increase, the tests added in this revision take about 0.1 core-minutes of simulation (their recorded times) and the two new rows of the CI share of the mutants their builds; the rest is the same work slowed by the load, so the margin on an idle machine is expected near that of the previous run, but it is not measured. |
 | The top-level model takes a header ahead by one in the window that the specification leaves open as matched, and undoes the match when the link's stray counter shows it given up. The undo is refused, and the test fails, if an event it would touch has been read out or more than 64 words have passed. | The tests that open the case (`top_copy_ahead_window_*`, `top_copy_ahead_count`) hold their L2 accepts until the counter is read. After an undo, the latest-return bound of the undone closes stays in place for 48 cycles. |
 | The model predicts the slot of every L0 and the rotation of the timeout entries, and checks every timeout row exactly. Where an L0 is taken while a lower slot is inside its builder return window, the slot of that event is uncertain, and where that leaves more than one timeout that the rotation could enter, the model holds the order open until none of them waits (`top_timeout_rotation_doubt`). Meanwhile it bounds `busy` and the slot and page counts for every allowed order, and it follows the design's order once a log row or the first-violation registers show it. | The return window of a slot is a bound of the specification (Return timing), not a cycle. The model refuses, and the test fails, when a halt clear or counter clear falls between two such entries, or when the order is read more than 65,536 cycles later. |
 | The model times the MISSING close of a header ahead by one whose check waits for a missing copy at the earliest check. It returns the unused claim of a close delayed by a waiting check or a link reset from the close, not from the closing word, and it resumes the closes held by a link reset where a test saw the reset end, or at its latest cycle. The model takes every copy that a waiting check reads as there, except for the headers ahead by one that it holds open. | The specification bounds the copy wait by the ninth cycle after the link takes the event (Header check), and the tests that meet it pass except those listed here. The waiting check through deadline closes and after a link reset is tested by `top_check_*`. In those tests the closes in front leave at most seven counted words, so an eighth word comes only when the check of the next cycle opens, and it does not count. The fifth-word limit gives a header up in `top_check_give_up_fifth`. |
@@ -301,7 +305,7 @@ every row of this RTL.
 | A builder reset cuts a readout whose first word the readout interface has taken by A + 1 and sends a later one whole (`doc/interface.rst`, Builder reset). The ports show that take directly only on an idle stream with `rdo_ready` high and `pause` low, where the first word is presented in A + 2 at the latest. | `top_cut_first_word` and `top_cut_last_word` sweep the access cycle around the first and the last word of a fragment with the stream ready. Under backpressure the scoreboard accepts a cut of the fragment that the stream or `pause` holds in those cycles, and no test sweeps that case. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
 | `tev_mem_arb` misses its own budget after four runs (Layout): setup at the slow corner by 0.138 ns (8 endpoints, the best of the four), and hold at the fast corner by 0.033 ns (1 endpoint). | Measured by `make pnr UNIT=tev_mem_arb`. The miss is against the per-unit split. The setup miss is on the path from `rd_req` through its bank arbiters to `wr_ready`, whose ports sit at the two ends of the channel between its rows of banks. `make pnr-top` meets at both corners with this layout (Layout). |
-| All layouts were made against the port table of the `make synth` netlist of the revision before this RTL. The committed `syn/port_budget.txt` is the split of the netlist of this RTL. | The layouts were started before that netlist existed. The two tables differ by 0.03 ns on the median port and by up to 0.73 ns, on the ports of the copy requests that changed (`pos` of the link receiver and `link_pos` of the control unit), both laid out against the older figure. `make pnr-top` times the assembled block from the routed units and meets (Layout). |
+| `make pnr-top` has not run on this RTL, and ten of the unit layouts in the Layout table are those of the previous revision, made against the port table of the revision before it. | Only the control unit's logic changed, and it was laid out on this RTL against the committed port table. The unit layouts of the previous revision were not at hand, and laying out all eleven again (the memory arbiter takes hours) did not fit this change. The committed port table differs from the previous revision's by 0.00 ns on the median port and 0.63 ns at most (`cmd` of the builder). |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
 | The top-level model bounds page returns, slot acknowledges and the end of a link or builder reset by windows, and checks `busy` and the dead-time counters against both ends. | The specification fixes these times only as bounds (Return timing, Link reset, Builder reset). The bounds are choices of the specification that held in every run, not measured maxima. |
 | The models of the unit testbenches were written together with the RTL of their units. | The top-level reference model is the independent check. |
