@@ -176,7 +176,7 @@ The figures are of this revision unless a row says otherwise.
 | mutants killed or proved equivalent | all, at most two waived | the CI share of 44 rows: 41 killed, 2 equivalent (M123 taken as proved, M180 proved by `mut/equiv.sh`), M119 waived and not run; the rows of the copy entries and of this change (M193 to M202) ran on their own: eight killed, M199 and M202 equivalent as argued in the table. `make mutants` over all 174 rows has not run on this RTL; its last full run, over the 156 rows of an earlier revision, killed 146, proved 8 equivalent and waived M078 and M119 | `make mutants-ci`, `make mutants` |
 | proofs of ownership, order, the retire bound and the reserve | every task passes | every task passes (the bounded depths are in `doc/verification.rst`) | `make formal` |
 | synthesized netlist: reset from X in Icarus, `top_smoke` and `top_reset_traffic` in Verilator | pass | pass, on the netlist of the RTL before the guard flop of the injector lane | `make gls` |
-| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | ten of eleven sign off; `tev_mem_arb` misses (Layout) | `make pnr` |
+| layout of each unit: every net routed, no router DRC violation, no negative slack at either corner | every unit | nine of eleven sign off; `tev_mem_arb` and `tev_ctrl` miss (Layout) | `make pnr` |
 | timing of the assembled block from the routed units | no negative slack, no unconstrained endpoint | not run on this RTL (Layout); on the previous revision setup +0.113 ns (slow) / +1.388 ns (fast), hold +0.275 ns / +0.062 ns, no failing or unconstrained endpoint | `make pnr-top` |
 
 `make sta` times the netlist of `tev_top` against the fixed budget of its own ports
@@ -249,7 +249,7 @@ pnr-top` has not run on this RTL.
 | `tev_builder` | 9,251 | 589 x 589 | +0.398 / 0 / 0 | +1.347 | +0.259 | +0.102 / 0 / 0 | 0 | signed off |
 | `tev_desc_store` | 4,938 | 1,700 x 420 | +0.400 / 0 / 0 | +1.202 | +0.454 | +0.004 / 0 / 0 | 0 | signed off |
 | `tev_recovery` | 147 | 140 x 140 | +0.430 / 0 / 0 | +0.977 | +0.436 | +0.215 / 0 / 0 | 0 | signed off |
-| `tev_ctrl` | 21,038 | 800 x 800 | +0.325 / 0 / 0 | +1.644 | +0.422 | +0.002 / 0 / 0 | 0 | signed off (second run; the first, with the earlier insertion delay of 0.94 ns, missed hold fast by 0.029 ns) |
+| `tev_ctrl` | 21,426 | 795 x 795 | +0.219 / 0 / 0 | +1.547 | +0.371 | -0.053 / -0.241 / 21 | 0 | missed hold fast, on this RTL (second run, insertion delay 0.885 ns from the first run's tree and this revision's port table; the first run, with 0.90 ns and the earlier table, missed by 0.087 ns) |
 | `tev_regs` | 15,912 | 802 x 802 | +0.255 / 0 / 0 | +1.039 | +0.399 | +0.008 / 0 / 0 | 0 | signed off |
 | `tev_mem_arb` | 22,339 | 3,380 x 1,980 | -0.138 / -0.665 / 8 | +1.750 | +0.028 | -0.033 / -0.033 / 1 | 0 | missed setup and hold (earlier runs -0.161 ns, -0.192 ns and -0.222 ns setup) |
 
@@ -287,7 +287,7 @@ every row of this RTL.
 | every mutant killed or proved equivalent, at most two waived, over every row on the final RTL | not met: the CI share passes, and the rows M193 to M202 ran on their own on this RTL; `make mutants` over all 174 rows has not run on it |
 | targets of the requirements | met: readout utilization, page efficiency, busy fraction and logic area (the target tests assert them) |
 | synthesized netlist: reset from X in Icarus and top-level tests | met on the netlist before the guard flop of the injector lane; `make gls` has not run on this RTL |
-| `make pnr` of every unit: every net routed, no router DRC violation, no negative slack at either corner | not met: `tev_mem_arb` misses (Layout) |
+| `make pnr` of every unit: every net routed, no router DRC violation, no negative slack at either corner | not met: `tev_mem_arb` and `tev_ctrl` miss (Layout) |
 | `make pnr-top`: no negative setup or hold slack at either corner in the assembled block | not run on this RTL (Layout); met on the previous revision |
 
 ## Known issues
@@ -304,6 +304,7 @@ every row of this RTL.
 | The control-path tests load the copy bus and the accept bus into the testbench's models of the links. `ctrl_copy_behind` times link closes so that a link loads its other copy from the copy bus in the first cycle of a new accepted event that it needs, with and without a further accept in the next cycle, and holds the link to the bound of the specification (233 and 90 cases). In every case the rotation brought the missed event in the next cycle, so neither the held accept bus nor the resend was the path that delivered it there. | With the rotation point just past the index it sent, the accepted event's index is the next one asked for. The link test `link_rx_accept_conflict_burst` reaches the resend, from a model of the controller's buses, in each of its 60 rounds, and the bus checks of every control-path test check the resend, the held accept bus and the controller's `live` against the testbench's model. |
 | A builder reset cuts a readout whose first word the readout interface has taken by A + 1 and sends a later one whole (`doc/interface.rst`, Builder reset). The ports show that take directly only on an idle stream with `rdo_ready` high and `pause` low, where the first word is presented in A + 2 at the latest. | `top_cut_first_word` and `top_cut_last_word` sweep the access cycle around the first and the last word of a fragment with the stream ready. Under backpressure the scoreboard accepts a cut of the fragment that the stream or `pause` holds in those cycles, and no test sweeps that case. |
 | `top_admit_recovery` and `top_admit_recovery_bp` fail (listed in `dv/known_issues.list`). After a builder reset with a fragment on the stream, at the highest admission rate, the design shows one free slot fewer than the model for at least 150 cycles, so `busy` (cause slot) is high where the model allows only low, and the test reports fragments of accepted events missing from the stream. | The cause is not settled. A trace of `top_admit_recovery` shows that no readout starts inside either builder reset and that after each reset the design takes its next readout about 40 cycles after the reset is done, because it prepares that readout again, where the model starts it at once. The model's readout start after a builder reset is therefore the first suspect, but it has not been changed, and until this is settled a builder reset under full load can lose events. |
+| `tev_ctrl` misses its own budget at the fast corner on hold after two runs on this RTL: -0.053 ns on 21 endpoints at best (`make pnr UNIT=tev_ctrl`, Layout), among them the block output `busy`. Setup meets at both corners. | The controller's logic changed in this revision (held accept bus, resend, dropped requests of overdue events). The previous revision's layout met after its insertion delay was set to its measured tree. Here the first run measured 0.885 ns, the second, with that figure, 0.916 ns, and no hold repair margin beyond the flow's default was tried in the time. |
 | `tev_mem_arb` misses its own budget after four runs (Layout): setup at the slow corner by 0.138 ns (8 endpoints, the best of the four), and hold at the fast corner by 0.033 ns (1 endpoint). | Measured by `make pnr UNIT=tev_mem_arb`. The miss is against the per-unit split. The setup miss is on the path from `rd_req` through its bank arbiters to `wr_ready`, whose ports sit at the two ends of the channel between its rows of banks. `make pnr-top` meets at both corners with this layout (Layout). |
 | `make pnr-top` has not run on this RTL, and ten of the unit layouts in the Layout table are those of the previous revision, made against the port table of the revision before it. | Only the control unit's logic changed, and it was laid out on this RTL against the committed port table. The unit layouts of the previous revision were not at hand, and laying out all eleven again (the memory arbiter takes hours) did not fit this change. The committed port table differs from the previous revision's by 0.00 ns on the median port and 0.63 ns at most (`cmd` of the builder). |
 | `make gls` runs the top-level tests in two-state Verilator on a copy of the cell models, in which the flop and latch primitives are replaced by the modules of `dv/gls/ihp_state_models.sv` and the delayed `$setuphold` nets by the pins. | Verilator 5.052 turns a sequential primitive into blocking assignments, so flops on one clock raced and the free-list fill never finished on the PDK's own models. Icarus cannot compile the top-level testbench (it stops at the named struct default of `tev_pkg`), so only the reset test runs on the PDK's models as they are. `gls_cells` runs the same checks on the cells in both simulators. |
