@@ -274,7 +274,7 @@ margin of 0.5 ns after global routing (`syn/hold_margin.tcl`).
 
 The identification registers read `TEVB` (ID, 0x5445_5642) and version 1.0 (VERSION,
 0x0001_0000), as `doc/interface.rst` and `sw/tev_regs.h` give them. Release 1.0 is
-not cut: two tests fail as known issues, the memory arbiter misses its own layout
+not cut: two tests fail as known issues, the memory arbiter and the control unit miss their own layout
 budget, `make pnr-top` has not run on this RTL, and `make mutants` has not run over
 every row of this RTL.
 
